@@ -15,7 +15,7 @@ Register map
    * - 0x000
      - CTRL
      - RW
-     - 0x0000_7A19
+     - 0x0000_7A18
      - enables and interrupt enables
    * - 0x004
      - STATUS
@@ -94,10 +94,6 @@ Control and status
      - Field
      - Reset
      - Function
-   * - 0
-     - CACHE_EN
-     - 1
-     - cacheable accesses use the arrays. When 0, every core or inner request is handled as non-cacheable
    * - 1
      - PF_EN
      - 0

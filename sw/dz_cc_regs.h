@@ -28,8 +28,6 @@
 #define DZ_CC_ERR_OVERFLOW    7u
 
 /* CTRL */
-#define DZ_CC_CTRL_CACHE_EN_SHIFT      0u
-#define DZ_CC_CTRL_CACHE_EN_MASK       0x00000001u
 #define DZ_CC_CTRL_PF_EN_SHIFT         1u
 #define DZ_CC_CTRL_PF_EN_MASK          0x00000002u
 #define DZ_CC_CTRL_SCRUB_EN_SHIFT      2u
@@ -40,7 +38,7 @@
 #define DZ_CC_CTRL_EVICT_EN_MASK       0x00000010u
 #define DZ_CC_CTRL_IRQ_EN_SHIFT        8u
 #define DZ_CC_CTRL_IRQ_EN_MASK         0x0000FF00u
-#define DZ_CC_CTRL_RESET               0x00007A19u
+#define DZ_CC_CTRL_RESET               0x00007A18u
 
 /* STATUS */
 #define DZ_CC_STATUS_INIT_DONE_SHIFT   0u

@@ -12,7 +12,6 @@ module dz_apb_regs #(
     input apb_req_t apb_req_i,
     output apb_rsp_t apb_rsp_o,
     // Control
-    output logic cache_enable_o,
     output logic prefetch_enable_o,
     output logic scrub_enable_o,
     output logic ecc_correct_enable_o,
@@ -141,17 +140,15 @@ module dz_apb_regs #(
   logic        flush_start_q;
 
   // CTRL fields
-  localparam int unsigned CtrlCacheEn = 0;
   localparam int unsigned CtrlPfEn = 1;
   localparam int unsigned CtrlScrubEn = 2;
   localparam int unsigned CtrlEccCorrEn = 3;
   localparam int unsigned CtrlEvictEn = 4;
   localparam int unsigned CtrlIrqEnLsb = 8;
 
-  localparam logic [31:0] CtrlWritable = 32'h0000_FF1F;
+  localparam logic [31:0] CtrlWritable = 32'h0000_FF1E;
   localparam logic [31:0] CtrlReset = (32'(IrqEnableReset) << CtrlIrqEnLsb) |
-                                      (32'd1 << CtrlCacheEn) | (32'd1 << CtrlEccCorrEn) |
-                                      (32'd1 << CtrlEvictEn);
+                                      (32'd1 << CtrlEccCorrEn) | (32'd1 << CtrlEvictEn);
 
   localparam logic [31:0] ScrubWritable = 32'h00FF_FFFF;
   localparam logic [31:0] PfWritable = 32'h00FF_0F1F;
@@ -200,7 +197,6 @@ module dz_apb_regs #(
     end
   end
 
-  assign cache_enable_o = ctrl_q[CtrlCacheEn];
   assign prefetch_enable_o = ctrl_q[CtrlPfEn];
   assign scrub_enable_o = ctrl_q[CtrlScrubEn];
   assign ecc_correct_enable_o = ctrl_q[CtrlEccCorrEn];

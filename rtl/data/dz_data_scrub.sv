@@ -1,35 +1,47 @@
-// Background scrub scheduler that walks every set and way at a programmed interval.
+// Scrub scheduler: demand repairs first, then a walk over every set and way at a programmed interval.
 module dz_data_scrub #(
     parameter  dz_pkg::dz_cfg_t Cfg          = dz_pkg::DzL1Default,
     parameter  int unsigned     IntervalBits = 24,
+    parameter  int unsigned     RepairPorts  = 2,
+    parameter  int unsigned     RepairDepth  = 4,
     localparam int unsigned     Ways         = Cfg.ways,
     localparam int unsigned     IdxBits      = dz_pkg::dz_index_bits(Cfg),
     localparam int unsigned     WayBits      = dz_pkg::dz_way_bits(Cfg)
 ) (
-    input  logic                    clk_i,
-    input  logic                    rst_ni,
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
     // Control
-    input  logic                    enable_i,
-    input  logic [IntervalBits-1:0] interval_i,   // cycles from one request to the next
+    input  logic                                 enable_i,
+    input  logic [IntervalBits-1:0]              interval_i,      // cycles from one request to the next
+    // Demand repairs of one set and way, dropped when already queued or when the queue is full
+    input  logic [ RepairPorts-1:0]              repair_valid_i,
+    input  logic [ RepairPorts-1:0][IdxBits-1:0] repair_set_i,
+    input  logic [ RepairPorts-1:0][WayBits-1:0] repair_way_i,
     // Request to the main pipe
-    output logic                    req_valid_o,
-    input  logic                    req_ready_i,
-    output logic [     IdxBits-1:0] req_set_o,
-    output logic [     WayBits-1:0] req_way_o
+    output logic                                 req_valid_o,
+    input  logic                                 req_ready_i,
+    output logic [     IdxBits-1:0]              req_set_o,
+    output logic [     WayBits-1:0]              req_way_o,
+    output logic                                 req_demand_o     // a repair, not the timed walk
 );
+
+  localparam int unsigned PtrBits = (RepairDepth > 1) ? $clog2(RepairDepth) : 1;
+  localparam int unsigned CountBits = $clog2(RepairDepth + 1);
 
   logic [IntervalBits-1:0] wait_q;
   logic [IntervalBits-1:0] reload;
   logic                    valid_q;
   logic [     IdxBits-1:0] set_q;
   logic [     WayBits-1:0] way_q;
-  logic                    accept;
+  logic                    timed_accept;
+  logic                    demand_accept;
+  logic                    select_demand;
 
   // The timer is loaded with interval - 2 because arming the request takes one
   // cycle and the accepting cycle counts too. Intervals of 0 to 2 need no wait,
   // and 0 or 1 keep the request up for back-to-back scrubs.
   assign reload = (interval_i < IntervalBits'(2)) ? '0 : interval_i - IntervalBits'(2);
-  assign accept = valid_q && req_ready_i;
+  assign timed_accept = valid_q && req_ready_i && !select_demand;
 
   // INTERVAL TIMER
   // A raised request stays up until it is taken, even if scrubbing is disabled meanwhile
@@ -37,7 +49,7 @@ module dz_data_scrub #(
     if (!rst_ni) begin
       wait_q  <= '0;
       valid_q <= 1'b0;
-    end else if (accept) begin
+    end else if (timed_accept) begin
       wait_q  <= reload;
       valid_q <= enable_i && (interval_i < IntervalBits'(2));
     end else if (valid_q) begin
@@ -51,12 +63,12 @@ module dz_data_scrub #(
     end
   end
 
-  // POSITION
+  // WALK POSITION
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       set_q <= '0;
       way_q <= '0;
-    end else if (accept) begin
+    end else if (timed_accept) begin
       if (32'(way_q) == Ways - 1) begin
         way_q <= '0;
         set_q <= set_q + 1'b1;
@@ -66,20 +78,117 @@ module dz_data_scrub #(
     end
   end
 
-  assign req_valid_o = valid_q;
-  assign req_set_o   = set_q;
-  assign req_way_o   = way_q;
+  // REPAIR QUEUE
+  logic [RepairDepth-1:0]              entry_valid_q;
+  logic [RepairDepth-1:0][IdxBits-1:0] entry_set_q;
+  logic [RepairDepth-1:0][WayBits-1:0] entry_way_q;
+  logic [    PtrBits-1:0]              head_q;
+  logic [    PtrBits-1:0]              tail_q;
+  logic [  CountBits-1:0]              count_q;
+
+  function automatic logic [PtrBits-1:0] next_ptr(logic [PtrBits-1:0] ptr);
+    return (32'(ptr) == RepairDepth - 1) ? '0 : ptr + 1'b1;
+  endfunction
+
+  // A repair already queued, or offered on a lower port in the same cycle, is not queued twice
+  logic [RepairPorts-1:0] repair_new;
+
+  always_comb begin
+    for (int unsigned port = 0; port < RepairPorts; port++) begin
+      repair_new[port] = repair_valid_i[port];
+      for (int unsigned entry = 0; entry < RepairDepth; entry++) begin
+        if (entry_valid_q[entry] && (entry_set_q[entry] == repair_set_i[port]) &&
+            (entry_way_q[entry] == repair_way_i[port])) begin
+          repair_new[port] = 1'b0;
+        end
+      end
+      for (int unsigned lower = 0; lower < port; lower++) begin
+        if (repair_valid_i[lower] && (repair_set_i[lower] == repair_set_i[port]) &&
+            (repair_way_i[lower] == repair_way_i[port])) begin
+          repair_new[port] = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_valid_q <= '0;
+      entry_set_q   <= '0;
+      entry_way_q   <= '0;
+      head_q        <= '0;
+      tail_q        <= '0;
+      count_q       <= '0;
+    end else begin
+      logic [  PtrBits-1:0] tail;
+      logic [CountBits-1:0] used;
+      tail = tail_q;
+      used = count_q;
+      if (demand_accept) begin
+        entry_valid_q[head_q] <= 1'b0;
+        head_q <= next_ptr(head_q);
+      end
+      // A slot freed by this cycle's pop is taken only from the next cycle on
+      for (int unsigned port = 0; port < RepairPorts; port++) begin
+        if (repair_new[port] && (32'(used) < RepairDepth)) begin
+          entry_valid_q[tail] <= 1'b1;
+          entry_set_q[tail]   <= repair_set_i[port];
+          entry_way_q[tail]   <= repair_way_i[port];
+          tail = next_ptr(tail);
+          used = used + 1'b1;
+        end
+      end
+      tail_q  <= tail;
+      count_q <= used - CountBits'(demand_accept);
+    end
+  end
+
+  // REQUEST SELECT
+  // The request offered last cycle and not taken is offered again unchanged
+  logic held_q;
+  logic held_demand_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q        <= 1'b0;
+      held_demand_q <= 1'b0;
+    end else begin
+      held_q        <= req_valid_o && !req_ready_i;
+      held_demand_q <= select_demand;
+    end
+  end
+
+  assign select_demand = held_q ? held_demand_q : entry_valid_q[head_q];
+  assign demand_accept = select_demand && req_ready_i;
+
+  assign req_valid_o  = select_demand || valid_q;
+  assign req_set_o    = select_demand ? entry_set_q[head_q] : set_q;
+  assign req_way_o    = select_demand ? entry_way_q[head_q] : way_q;
+  assign req_demand_o = select_demand;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    req_valid_o && !req_ready_i |=> req_valid_o && $stable(
-      {req_set_o, req_way_o}
+      {req_set_o, req_way_o, req_demand_o}
   ))
   else $error("dz_data_scrub: request dropped or changed before it was taken");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(req_way_o) < Ways)
   else $error("dz_data_scrub: way out of range");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(count_q) <= RepairDepth)
+  else $error("dz_data_scrub: repair queue count out of range");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (count_q == '0) == (entry_valid_q == '0))
+  else $error("dz_data_scrub: repair queue count and valid bits disagree");
+
+  for (genvar port = 0; port < RepairPorts; port++) begin : gen_port_checks
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     repair_valid_i[port] |-> (32'(repair_way_i[port]) < Ways))
+    else $error("dz_data_scrub: repair of a way out of range on port %0d", port);
+  end
 `endif
 
 endmodule

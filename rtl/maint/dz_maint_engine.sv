@@ -180,9 +180,40 @@ module dz_maint_engine #(
   logic      [          SetBits-1:0] flush_set_q;
   logic      [          WayBits-1:0] flush_way_q;
   logic                              flush_inval_q;
-  logic                              flush_error_q;
+  logic                              flush_req_q;
+  logic [ Cfg.evict_entries-1:0]     flush_wait_q;
 
-  assign req_ready_o = (state_q == StIdle) && init_done_q && !flush_start_i;
+  assign req_ready_o = (state_q == StIdle) && init_done_q && !flush_start_i && !flush_req_q;
+
+  // FLUSH REQUEST
+  // A start that arrives while a CBO or fence runs is held until the sequencer is idle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flush_req_q   <= 1'b0;
+      flush_inval_q <= 1'b0;
+    end else if (flush_start_i && !flush_busy_o) begin
+      flush_req_q   <= 1'b1;
+      flush_inval_q <= flush_invalidate_i;
+    end else if ((state_q == StIdle) && init_done_q) begin
+      flush_req_q <= 1'b0;
+    end
+  end
+
+  // Written-back lines of the flush, done at their B
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flush_wait_q <= '0;
+    end else begin
+      for (int unsigned entry = 0; entry < Cfg.evict_entries; entry++) begin
+        if ((state_q == StFlushWait) && mp_rsp_valid_i && (mp_rsp_kind_i == DZ_SR_EVICT) &&
+            (32'(EvictBits'(mp_rsp_wait_i)) == entry) && !evict_recent[entry]) begin
+          flush_wait_q[entry] <= 1'b1;
+        end else if (evict_vec[entry]) begin
+          flush_wait_q[entry] <= 1'b0;
+        end
+      end
+    end
+  end
 
   logic cbo_flush;
 
@@ -199,8 +230,6 @@ module dz_maint_engine #(
       bcast_q       <= 1'b0;
       flush_set_q   <= '0;
       flush_way_q   <= '0;
-      flush_inval_q <= 1'b0;
-      flush_error_q <= 1'b0;
       store_error_q <= 1'b0;
     end else begin
       if (store_error_i) begin
@@ -209,11 +238,10 @@ module dz_maint_engine #(
       case (state_q)
         StIdle: begin
           err_q <= DZ_ERR_NONE;
-          if (init_done_q && flush_start_i) begin
-            state_q       <= StFlushIssue;
-            flush_set_q   <= '0;
-            flush_way_q   <= '0;
-            flush_inval_q <= flush_invalidate_i;
+          if (init_done_q && flush_req_q) begin
+            state_q     <= StFlushIssue;
+            flush_set_q <= '0;
+            flush_way_q <= '0;
           end else if (req_valid_i && req_ready_o) begin
             op_q   <= req_i.op;
             line_q <= req_i.addr[PaBits-1:OffsetBits];
@@ -317,7 +345,7 @@ module dz_maint_engine #(
             if (mp_rsp_kind_i == DZ_SR_RETRY) begin
               state_q <= StFlushIssue;
             end else begin
-              flush_error_q <= flush_error_q || (mp_rsp_kind_i == DZ_SR_ERROR);
+              // A poisoned line reports its error from the main pipe and stays
               if (flush_way_q == WayBits'(Ways - 1)) begin
                 flush_way_q <= '0;
                 flush_set_q <= flush_set_q + 1'b1;
@@ -331,7 +359,7 @@ module dz_maint_engine #(
         end
 
         StFlushDrain: begin
-          if (evict_empty_i) begin
+          if ((flush_wait_q == '0) && evict_empty_i) begin
             state_q <= StIdle;
           end
         end
@@ -360,7 +388,7 @@ module dz_maint_engine #(
     end
   end
 
-  assign flush_busy_o = (state_q == StFlushIssue) || (state_q == StFlushWait) ||
+  assign flush_busy_o = flush_req_q || (state_q == StFlushIssue) || (state_q == StFlushWait) ||
                         (state_q == StFlushDrain);
   assign drain_all_o = (state_q == StDrain) || (state_q == StFence);
 
@@ -371,7 +399,8 @@ module dz_maint_engine #(
                         (state_q == StRespond));
   assign zero_line_o = line_q;
   assign cmo_busy_o  = (state_q == StBroadcast) || (state_q == StCmoWait);
-  assign busy_o = (state_q != StIdle) && !flush_busy_o;
+  assign busy_o = (state_q != StIdle) && (state_q != StFlushIssue) && (state_q != StFlushWait) &&
+                  (state_q != StFlushDrain);
 
   assign cmo_valid_o = (state_q == StBroadcast);
   assign cmo_line_o = line_q;
@@ -396,6 +425,15 @@ module dz_maint_engine #(
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) !init_done_q |-> !mp_valid_o)
   else $error("dz_maint_engine: main pipe operation during the reset sweep");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   mp_valid_o && !mp_ready_i |=> mp_valid_o && $stable(
+      {mp_op_o, mp_line_o, mp_way_o, mp_invalidate_o, mp_cbo_o}
+  ))
+  else $error("dz_maint_engine: main pipe request changed before it was taken");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flush_start_i |=> flush_busy_o)
+  else $error("dz_maint_engine: flush start not shown as busy");
 `endif
 
 endmodule

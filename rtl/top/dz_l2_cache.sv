@@ -115,7 +115,6 @@ module dz_l2_cache #(
       .rst_ni               (rst_n),
       .apb_req_i            (apb_req_i),
       .apb_rsp_o            (apb_rsp),
-      .cache_enable_o       (),
       .prefetch_enable_o    (),
       .scrub_enable_o       (),
       .ecc_correct_enable_o (),

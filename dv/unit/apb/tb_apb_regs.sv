@@ -40,7 +40,6 @@ module tb_apb_regs #(
   logic                                rst_n;
   tb_apb_req_t                         apb_req;
   tb_apb_rsp_t                         apb_rsp;
-  logic                                cache_enable;
   logic                                prefetch_enable;
   logic                                scrub_enable;
   logic                                ecc_correct_enable;
@@ -74,7 +73,6 @@ module tb_apb_regs #(
     .rst_ni               (rst_n),
     .apb_req_i            (apb_req),
     .apb_rsp_o            (apb_rsp),
-    .cache_enable_o       (cache_enable),
     .prefetch_enable_o    (prefetch_enable),
     .scrub_enable_o       (scrub_enable),
     .ecc_correct_enable_o (ecc_correct_enable),
@@ -198,7 +196,7 @@ module tb_apb_regs #(
     12'h00C, 12'h034, 12'h03C, 12'h048, 12'h100, 12'hFFC, 12'h001, 12'h006
   };
 
-  localparam logic [31:0] CtrlResetValue = 32'h0000_7A19;
+  localparam logic [31:0] CtrlResetValue = 32'h0000_7A18;
   localparam logic [31:0] PfResetValue   = 32'h0004_0200 | 32'(Cfg.pf_streams);
 
   task automatic check_resets();
@@ -216,7 +214,7 @@ module tb_apb_regs #(
     check_reg(LrWindow, 32'd16, "LR_WINDOW reset");
     check_reg(Config0, expected_config0(), "CONFIG0");
     check_reg(Config1, expected_config1(), "CONFIG1");
-    if (!cache_enable || prefetch_enable || scrub_enable || !ecc_correct_enable ||
+    if (prefetch_enable || scrub_enable || !ecc_correct_enable ||
         !evict_notify_enable) begin
       fail("control outputs differ from the CTRL reset value");
     end
@@ -294,14 +292,14 @@ module tb_apb_regs #(
     flush_busy = 1'b0;
 
     // READ AND WRITE
-    check_rw(Ctrl, 32'h0000_FF1F, "CTRL");
+    check_rw(Ctrl, 32'h0000_FF1E, "CTRL");
     check_rw(ScrubInterval, 32'h00FF_FFFF, "SCRUB_INTERVAL");
     check_rw(PfCtrl, 32'h00FF_0F1F, "PF_CTRL");
     check_rw(LrWindow, 32'h0000_00FF, "LR_WINDOW");
 
     write_reg(Ctrl, 32'h0000_0016);
     @(posedge clk);
-    if (cache_enable || !prefetch_enable || !scrub_enable || ecc_correct_enable ||
+    if (!prefetch_enable || !scrub_enable || ecc_correct_enable ||
         !evict_notify_enable) begin
       fail("control outputs do not follow CTRL");
     end

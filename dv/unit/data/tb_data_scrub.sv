@@ -1,4 +1,4 @@
-// Scrub scheduler: walk order, request spacing, stall and disable behaviour.
+// Scrub scheduler: walk order, request spacing, stall and disable behaviour, demand repairs.
 module tb_data_scrub #(
     parameter int unsigned Build = 0
 );
@@ -18,6 +18,10 @@ module tb_data_scrub #(
   logic               req_ready;
   logic [IdxBits-1:0] req_set;
   logic [WayBits-1:0] req_way;
+  logic               req_demand;
+  logic [        1:0] repair_valid;
+  logic [1:0][IdxBits-1:0] repair_set;
+  logic [1:0][WayBits-1:0] repair_way;
 
   dz_data_scrub #(
       .Cfg(Cfg)
@@ -26,10 +30,14 @@ module tb_data_scrub #(
       .rst_ni     (rst_n),
       .enable_i   (enable),
       .interval_i (interval),
+      .repair_valid_i(repair_valid),
+      .repair_set_i  (repair_set),
+      .repair_way_i  (repair_way),
       .req_valid_o(req_valid),
       .req_ready_i(req_ready),
       .req_set_o  (req_set),
-      .req_way_o  (req_way)
+      .req_way_o  (req_way),
+      .req_demand_o(req_demand)
   );
 
   int errors;
@@ -38,6 +46,22 @@ module tb_data_scrub #(
   int last_accept;
   int next_set;
   int next_way;
+  int repairs_taken;
+  logic held_timed;
+
+  // Reference repair queue: four entries, a repair already queued is dropped
+  typedef struct {
+    int set;
+    int way;
+  } repair_t;
+  repair_t model_q[$];
+
+  function automatic bit model_has(int set, int way);
+    foreach (model_q[index]) begin
+      if (model_q[index].set == set && model_q[index].way == way) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
 
   task automatic check(string what, logic ok);
     if (!ok) begin
@@ -51,10 +75,25 @@ module tb_data_scrub #(
     logic valid_before;
     logic [IdxBits-1:0] set_before;
     logic [WayBits-1:0] way_before;
+    logic demand_before;
+    repair_t queued[$];
     @(negedge clk);
     #1;
+    // A queued repair goes first unless a timed request is already waiting to be taken
+    if (model_q.size() != 0 && !held_timed) begin
+      check("queued repair not offered", req_valid && req_demand);
+    end
+    if (model_q.size() == 0) begin
+      check("repair offered with none queued", !(req_valid && req_demand));
+    end
     taken = req_valid && req_ready;
-    if (taken) begin
+    if (taken && req_demand) begin
+      check($sformatf("repair of set %0d way %0d, expected set %0d way %0d", req_set, req_way,
+                      model_q[0].set, model_q[0].way),
+            (model_q.size() != 0) && (32'(req_set) == model_q[0].set) &&
+            (32'(req_way) == model_q[0].way));
+      repairs_taken++;
+    end else if (taken) begin
       check(
           $sformatf(
           "scrubbed set %0d way %0d, expected set %0d way %0d", req_set, req_way, next_set, next_way
@@ -66,15 +105,29 @@ module tb_data_scrub #(
       end
       accepts++;
     end
-    valid_before = req_valid;
-    set_before   = req_set;
-    way_before   = req_way;
+    // Model update: duplicates and pushes beyond four entries are dropped, a pop frees its
+    // slot from the next cycle on
+    queued = model_q;
+    for (int port = 0; port < 2; port++) begin
+      if (repair_valid[port] && !model_has(int'(repair_set[port]), int'(repair_way[port])) &&
+          queued.size() < 4) begin
+        model_q.push_back('{set: int'(repair_set[port]), way: int'(repair_way[port])});
+        queued.push_back('{set: int'(repair_set[port]), way: int'(repair_way[port])});
+      end
+    end
+    if (taken && req_demand && model_q.size() != 0) void'(model_q.pop_front());
+    valid_before  = req_valid;
+    set_before    = req_set;
+    way_before    = req_way;
+    demand_before = req_demand;
+    held_timed    = req_valid && !req_ready && !req_demand;
     @(posedge clk);
     #1;
     cycle++;
     if (valid_before && !taken) begin
       check("request dropped before it was taken", req_valid);
-      check("request changed while stalled", (req_set == set_before) && (req_way == way_before));
+      check("request changed while stalled", (req_set == set_before) && (req_way == way_before) &&
+            (req_demand == demand_before));
     end
   endtask
 
@@ -92,6 +145,11 @@ module tb_data_scrub #(
     cycle     = 0;
     next_set  = 0;
     next_way  = 0;
+    repairs_taken = 0;
+    held_timed = 1'b0;
+    repair_valid = '0;
+    repair_set = '0;
+    repair_way = '0;
     rst_n     = 1'b0;
     enable    = 1'b0;
     interval  = 24'd4;
@@ -150,6 +208,27 @@ module tb_data_scrub #(
       check("request raised while disabled", !req_valid);
     end
 
+    // REPAIRS
+    // Random repairs on both ports over a few sets and ways, so duplicates and a full queue occur,
+    // with the timed walk running and random readiness
+    interval = 24'd5;
+    enable   = 1'b1;
+    for (int unsigned count = 0; count < 6000; count++) begin
+      req_ready = ($urandom_range(0, 3) != 0);
+      for (int port = 0; port < 2; port++) begin
+        repair_valid[port] = ($urandom_range(0, 2) == 0);
+        repair_set[port]   = IdxBits'($urandom_range(0, 2));
+        repair_way[port]   = WayBits'($urandom_range(0, (Ways > 2) ? 2 : Ways - 1));
+      end
+      if ($urandom_range(0, 255) == 0) enable = !enable;
+      step(taken);
+    end
+    repair_valid = '0;
+    req_ready    = 1'b1;
+    enable       = 1'b0;
+    repeat (20) step(taken);
+    check("repairs left in the queue", model_q.size() == 0);
+
     // FULL WALK
     // Back-to-back scrubs return to where they started after every set and way
     interval  = 24'd0;
@@ -171,8 +250,9 @@ module tb_data_scrub #(
     enable = 1'b0;
     repeat (3) step(taken);
 
-    $display("tb_data_scrub build %0d: %0d scrubs taken", Build, accepts);
-    if (accepts < int'(Sets * Ways)) begin
+    $display("tb_data_scrub build %0d: %0d scrubs and %0d repairs taken", Build, accepts,
+             repairs_taken);
+    if (accepts < int'(Sets * Ways) || repairs_taken < 500) begin
       $display("FAIL tb_data_scrub: too little was checked");
       $fatal(1);
     end

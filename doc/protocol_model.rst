@@ -25,8 +25,8 @@ passes. Outputs and traces are in ``build/murphi``.
 Configuration   Contents
 ==============  ==========================================================
 dz_msg          ``dz_msg.m`` as written, three caches
-dz_msg_extra    two caches, double-bit errors and the outside ReadClean
-                master enabled (``ENABLE_EXTRA``)
+dz_msg_extra    two caches, with double-bit errors, the outside ReadClean
+                master and one reset in mid-traffic (``ENABLE_EXTRA``)
 dz_pipe         ``dz_pipe.m`` as written, two lines in one set of one way,
                 three core requests, one snoop, LR and SC
 dz_pipe_wake    three lines in one set of two ways, four core requests,
@@ -97,29 +97,30 @@ The model checks:
 Snoop responses
 ---------------
 
-An ACE snoop can be answered in more than one legal way. Both models use
-the following. "Data" means CRRESP.DataTransfer with the line on CD, "pass"
-means PassDirty as well.
+An ACE snoop can be answered in more than one legal way. The message model
+uses the snoop table of the interface specification (Snoops), so the choices
+checked here are the ones the RTL makes. "Data" means CRRESP.DataTransfer
+with the line on CD, "pass" means PassDirty as well.
 
 ===============  =================================================================
 Snoop            Response and next state
 ===============  =================================================================
-ReadShared       UD to SD and UC to SC with data, SD stays with data, SC stays
-                 without data. IsShared is set.
-ReadClean        UD and SD pass and go to SC, UC goes to SC with data, SC stays.
-ReadUnique       Every state goes to I. Dirty states pass, UC sends data.
+ReadShared       UD to SD and UC to SC, SD and SC stay. Every valid state
+                 sends data, none passes. IsShared is set.
+ReadClean        As ReadShared. A dirty line stays dirty here.
+ReadUnique       Every state goes to I and sends data. Dirty states pass.
 CleanInvalid     Every state goes to I. Dirty states pass.
 MakeInvalid      Every state goes to I without data. Dirty data is dropped.
 CleanShared      UD to UC and SD to SC, both pass. Clean states stay.
-any, on PD       Pass with CRRESP.Error and go to I. MakeInvalid drops it.
+any, on PD       ReadShared and ReadUnique take the line with pass and Error,
+                 MakeInvalid drops it. ReadClean and CleanShared send the data
+                 with Error and leave it PD, CleanInvalid answers Error without
+                 data and leaves it PD.
 ===============  =================================================================
 
-The snoop table of the interface specification, which the RTL follows, makes
-other legal choices in three places. ReadClean and ReadNotSharedDirty keep a
-dirty line dirty here (UD to SD, SD stays) instead of passing it, SC lines
-send their data, and a poisoned line stays poisoned for every snoop except
-ReadShared, ReadUnique and MakeInvalid. The models have not been run with
-that table, so those three choices are not model-checked.
+Only a read that takes data from a PD line is answered with an R error. A
+CleanShared or CleanInvalid that met a PD line is answered OKAY, because the
+poisoned owner keeps the line and reports the error itself.
 
 An eviction entry before AWVALID answers as the line it holds would, and an
 entry left clean becomes an Evict, while an entry left invalid is cancelled.
@@ -170,11 +171,17 @@ cores to itself, and the slowest configuration took 184 s.
 ==============  ===========  ============  ==============  ======
 Configuration   States       Rules fired   Wall time       Result
 ==============  ===========  ============  ==============  ======
-dz_msg          1,960,594    6,583,730     132 s to 177 s  pass
-dz_msg_extra    451,894      1,364,855     20 s to 30 s    pass
+dz_msg          1,968,102    6,591,726     145 s to 168 s  pass
+dz_msg_extra    769,632      2,518,143     33 s to 46 s    pass
 dz_pipe         746,507      4,856,285     84 s to 184 s   pass
 dz_pipe_wake    396,732      5,044,131     77 s to 170 s   pass
 ==============  ===========  ============  ==============  ======
+
+The two message configurations were run again on their own, twice each,
+after the model took the specification's snoop table and the reset rule,
+with the machine at a load of about 30. The five message variants still
+found their counterexamples. The pipeline rows are from the earlier runs,
+because ``dz_pipe.m`` did not change.
 
 Every ``cover`` was hit in every configuration. Each of the eleven variants
 found its counterexample, within 260,000 states and 2 minutes (the state
@@ -237,10 +244,12 @@ What the models leave out
 * The pipeline model has no data values and no PLRU, bank write queues,
   ECC, scrubber, prefetcher, maintenance engine or uncached path. A
   store-merge entry that waits for a free MSHR polls instead of queueing.
-* Reset is not modelled. A reset in mid-traffic resets the cache and the
-  interconnect together (one ARESETn), which returns both models to their
-  start state, so it adds no reachable state. The init sweep is not in the
-  pipeline model.
+* Reset is in the two-cache message configuration only: once per run, with
+  a request, write or store in flight, every cache and the interconnect
+  reset together (one ARESETn) and memory keeps its contents. It doubles
+  the state space, so the three-cache configuration leaves it out. The
+  pipeline model has no reset, because a reset of the cache returns every
+  table to its start state at once, and it has no init sweep.
 * The L2 inner port is not modelled, so R5, R7 and the second review's
   case 5 (a Put sent ahead of the probe acknowledgement on the ordered
   release channel, and an acknowledgement without data being final) are
@@ -277,11 +286,10 @@ Message level:
   does not hand to the requester (ReadClean, CleanShared, CleanInvalid and
   CleanUnique snoops) to memory ahead of any later write of that line from
   the snooped master.
-* Interface assumption of the model: snoop data with CRRESP.Error that the
-  interconnect writes to memory stays marked bad there, so a later read
-  returns an error. ACE does not require this. Without it a poisoned line
-  taken by a CleanShared, CleanInvalid or ReadClean snoop becomes good data
-  in memory, which must then be listed as a known limitation.
+* A poisoned line passes its dirtiness only to a ReadShared or ReadUnique
+  requester, which installs it poisoned. CleanShared, CleanInvalid and
+  ReadClean snoops leave it poisoned in place, so poisoned data never
+  reaches memory through a snoop.
 
 Pipeline:
 

@@ -4,9 +4,9 @@ const
   NUM_CACHES: 3;
   NUM_VALUES: 2;
 
-  -- Double-bit errors and a ReadClean master outside the model. The Makefile
-  -- checks them in a second run with two caches, because they multiply the
-  -- state space.
+  -- Double-bit errors, a ReadClean master outside the model and a reset in
+  -- mid-traffic. The Makefile checks them in a second run with two caches,
+  -- because they multiply the state space.
   ENABLE_EXTRA: false;
 
   -- Fix switches. Each is true in the shipped model. The Makefile builds a
@@ -99,6 +99,7 @@ var
   injected: boolean;              -- ghost, one double-bit error per run
   poisonFlushed: boolean;         -- ghost, one flush of a poisoned line per run
   draining: boolean;              -- no new core requests from here on
+  resetDone: boolean;             -- ghost, one reset in mid-traffic per run
 
 -- HELPERS
 
@@ -135,18 +136,17 @@ function snoopNext(k: SnpKind; s: LineState): LineState;
 begin
   if s = LS_I then return LS_I; endif;
   if s = LS_PD then
-    return LS_I;
+    -- Only ReadShared and ReadUnique take a poisoned line, MakeInvalid drops it
+    if k = SN_RS | k = SN_RU | k = SN_MI then return LS_I; endif;
+    return LS_PD;
   endif;
   switch k
-  case SN_RS:
+  case SN_RS, SN_RC:
     switch s
     case LS_UC: return LS_SC;
     case LS_UD: return LS_SD;
     else return s;
     endswitch;
-  case SN_RC:
-    if s = LS_UC | s = LS_UD | s = LS_SD then return LS_SC; endif;
-    return s;
   case SN_CS:
     switch s
     case LS_UD: return LS_UC;
@@ -163,10 +163,9 @@ end;
 function snoopData(k: SnpKind; s: LineState): boolean;
 begin
   if s = LS_I | k = SN_MI then return false; endif;
-  if s = LS_PD then return true; endif;
+  if s = LS_PD then return k != SN_CI; endif;
   switch k
-  case SN_RS, SN_RC: return s != LS_SC;
-  case SN_RU: return s != LS_SC;
+  case SN_RS, SN_RC, SN_RU: return true;
   case SN_CI, SN_CS: return isDirty(s);
   else return false;
   endswitch;
@@ -263,7 +262,8 @@ begin
       txn.dirty := true;
     endif;
   endif;
-  if s = LS_PD then
+  -- Only a read that takes data from a poisoned line fails, cleans are answered OKAY
+  if s = LS_PD & (k = SN_RS | k = SN_RC | k = SN_RU) then
     txn.failed := true;
   endif;
   if k = SN_MI & isDirty(s) then
@@ -353,8 +353,9 @@ end;
 
 -- START
 
-ruleset initial: Value do
-startstate "reset"
+-- Every cache and the interconnect reset together, so every open transaction
+-- is dropped on both sides. Memory keeps what it holds.
+procedure resetAll();
 begin
   for c: CacheId do
     cache[c].st := LS_I;
@@ -375,15 +376,34 @@ begin
   end;
   undefine txn;
   txn.active := false;
-  mem := initial;
-  memBad := false;
-  latest := initial;
-  latestBad := false;
+  latest := mem;
+  latestBad := memBad;
   injected := false;
   poisonFlushed := false;
   draining := false;
 end;
+
+ruleset initial: Value do
+startstate "reset"
+begin
+  mem := initial;
+  memBad := false;
+  resetDone := false;
+  resetAll();
+end;
 endruleset;
+
+-- One reset in mid-traffic per run, in the two-cache configuration only
+rule "reset under traffic"
+  ENABLE_EXTRA & !draining & !resetDone &
+  (txn.active | exists c: CacheId do
+     cache[c].req != RQ_NONE | cache[c].ev != EV_NONE | cache[c].sbValid
+   end)
+==>
+begin
+  resetDone := true;
+  resetAll();
+end;
 
 -- CORE SIDE
 
@@ -907,7 +927,7 @@ invariant "the latest value is never lost"
 invariant "poisoned data never becomes good"
   latestBad ->
     (memBad | exists c: CacheId do cache[c].st = LS_PD end |
-     (txn.active & txn.failed));
+     (txn.active & (txn.failed | txn.discarded)));
 
 -- Deadlock freedom. From any state the core may stop issuing requests, and
 -- rumur (deadlock detection "stuck") then requires that some rule stays
@@ -980,8 +1000,17 @@ cover "flush refused on a poisoned line"
 cover "PassDirty on a ReadUnique"
   txn.active & !txn.external & txn.kind = RQ_RU & txn.dirty;
 
-cover "ReadClean snoop takes dirty data to memory"
-  !ENABLE_EXTRA | txn.active & txn.external & txn.wroteBack;
+cover "ReadClean snoop leaves a dirty line dirty and Shared"
+  !ENABLE_EXTRA | (txn.active & txn.external & txn.hasData &
+                   exists c: CacheId do cache[c].st = LS_SD end);
+
+cover "ReadClean snoop reads a poisoned line and leaves it poisoned"
+  !ENABLE_EXTRA | (txn.active & txn.external & txn.failed &
+                   exists c: CacheId do cache[c].st = LS_PD end);
+
+cover "CleanShared snoop leaves a poisoned line poisoned"
+  !ENABLE_EXTRA | (txn.active & !txn.external & txn.kind = RQ_CS &
+                   exists c: CacheId do cache[c].st = LS_PD & txn.done[c] end);
 
 cover "CleanShared snoop cleans a dirty line"
   txn.active & !txn.external & txn.kind = RQ_CS & txn.wroteBack;
@@ -991,6 +1020,9 @@ cover "CleanInvalid snoop takes dirty data to memory"
 
 cover "MakeInvalid snoop discards dirty data"
   txn.active & txn.discarded;
+
+cover "a request issued after a reset in mid-traffic"
+  !ENABLE_EXTRA | (resetDone & txn.active);
 
 cover "three sharers"
   forall c: CacheId do cache[c].st = LS_SC | cache[c].st = LS_SD end;

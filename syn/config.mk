@@ -13,7 +13,9 @@ export DESIGN_NICKNAME  = $(DZ_TOP)$(if $(DZ_WRAPPER),_b$(DZ_BUILD))
 DZ_LIST    = $(DZ_ROOT)/rtl/dz_$(DZ_VARIANT)_cache.f
 DZ_SOURCES = $(shell sed -e '/^+/d' -e '/^\s*$$/d' -e '/prim\/asap7\//d' $(DZ_LIST))
 DZ_TOP_SV  = $(if $(DZ_WRAPPER),$(if $(filter %/$(DZ_TOP).sv,$(DZ_SOURCES)),,rtl/top/$(DZ_TOP).sv))
-export VERILOG_FILES = $(addprefix $(DZ_ROOT)/,$(DZ_SOURCES) $(DZ_TOP_SV))
+# A unit with type parameters is laid out through a wrapper in syn/wrap that fixes them
+DZ_UNIT_SV = $(wildcard $(DZ_ROOT)/syn/wrap/$(DZ_TOP).sv)
+export VERILOG_FILES = $(addprefix $(DZ_ROOT)/,$(DZ_SOURCES) $(DZ_TOP_SV)) $(DZ_UNIT_SV)
 export VERILOG_INCLUDE_DIRS = $(DZ_ROOT)/rtl/include $(DZ_ROOT)/rtl/prim
 export VERILOG_DEFINES      = -D DZ_ASAP7_MACROS -D DZ_ASAP7_CELLS
 export VERILOG_TOP_PARAMS   = $(if $(DZ_WRAPPER),Build $(DZ_BUILD))

@@ -59,6 +59,11 @@ module dz_snoop_unit #(
   localparam int unsigned RetryDelay = 3;  // cycles before a retried snoop is sent again
   localparam int unsigned SyncBits = 4;  // DVM Syncs that can wait for their completion
 
+  // Line buffers for CD: the line on CD, one answered behind it and one in the main pipe keep
+  // CD busy with back-to-back lines. A slot takes a buffer when it goes to the main pipe.
+  localparam int unsigned Lines = (Slots < 3) ? Slots : 3;
+  localparam int unsigned LineIdxBits = dz_log2(Lines);
+
   // DVM message type field of the first part
   localparam int unsigned DvmTypeLsb = 12;
   localparam logic [2:0] DvmTypeSync = 3'b100;
@@ -96,7 +101,8 @@ module dz_snoop_unit #(
   addr_t slot_addr_q[Slots];
   logic [3:0] slot_snoop_q[Slots];
   logic [4:0] slot_cr_q[Slots];
-  logic [DataBits-1:0] slot_data_q[Slots];
+  logic [Slots-1:0] slot_holds_q;  // owns a line buffer
+  logic [LineIdxBits-1:0] slot_line_q[Slots];
   slot_t wr_ptr_q;
   slot_t rd_ptr_q;
   logic [CountBits-1:0] count_q;
@@ -127,6 +133,27 @@ module dz_snoop_unit #(
     end
   end
 
+  // LINE BUFFER SPACE
+  // Only the two oldest slots can owe the next CR, so a buffer is kept free for each of
+  // them that has none. Either can then go back to the main pipe at once after a retry,
+  // whatever CD backpressure holds the head's buffer.
+  localparam int unsigned LineCountBits = $clog2(Lines + 1);
+
+  logic  [        Lines-1:0] line_free_q;
+  logic  [LineCountBits-1:0] free_count;
+  logic  [LineCountBits-1:0] reserved;
+  logic                      one_free;
+  logic                      younger_fits;
+  logic                      head_holds;
+  slot_t                     second_slot;
+
+  assign second_slot  = slot_next(rd_ptr_q);
+  assign head_holds   = slot_holds_q[rd_ptr_q];
+  assign one_free     = line_free_q != '0;
+  assign free_count   = LineCountBits'($countones(line_free_q));
+  assign reserved     = LineCountBits'(!head_holds) + LineCountBits'(!slot_holds_q[second_slot]);
+  assign younger_fits = free_count > reserved;
+
   // DISPATCH TO THE MAIN PIPE
   // The oldest waiting slot goes first, counted from the head.
   logic  [Slots-1:0] waiting;
@@ -144,7 +171,9 @@ module dz_snoop_unit #(
 
   always_comb begin
     for (int unsigned slot = 0; slot < Slots; slot++) begin
-      waiting[slot] = slot_valid_q[slot] && !slot_dvm_q[slot] && (slot_state_q[slot] == SLOT_WAIT);
+      waiting[slot] = slot_valid_q[slot] && !slot_dvm_q[slot] && (slot_state_q[slot] == SLOT_WAIT)
+          && (((slot_t'(slot) == rd_ptr_q) || (slot_t'(slot) == second_slot)) ? one_free
+                                                                              : younger_fits);
       at_or_after_head[slot] = slot >= int'(rd_ptr_q);
     end
   end
@@ -242,8 +271,60 @@ module dz_snoop_unit #(
       slot_snoop_q[wr_ptr_q] <= ac_i.snoop;
     end
     if (rsp_valid_i && !rsp_retry_i) begin
-      slot_cr_q[rsp_slot_i]   <= rsp_cr_i;
-      slot_data_q[rsp_slot_i] <= rsp_data_i;
+      slot_cr_q[rsp_slot_i] <= rsp_cr_i;
+    end
+  end
+
+  // LINE BUFFERS
+  // A buffer is freed by a retry or an answer without data, else when its slot retires.
+  logic [Lines-1:0] line_pick;
+  logic [LineIdxBits-1:0] line_pick_index;
+  logic [LineIdxBits-1:0] rsp_line;
+  logic [LineIdxBits-1:0] head_line;
+  logic rsp_keeps_line;
+  logic dispatch;
+  logic [DataBits-1:0] line_data_q[Lines];
+
+  dz_find_first #(
+      .N(Lines)
+  ) u_line_pick (
+      .in_i    (line_free_q),
+      .onehot_o(line_pick),
+      .index_o (line_pick_index),
+      .valid_o ()
+  );
+
+  assign dispatch       = req_load && pick_valid;
+  assign rsp_line       = slot_line_q[rsp_slot_i];
+  assign head_line      = slot_line_q[rd_ptr_q];
+  assign rsp_keeps_line = !rsp_retry_i && rsp_cr_i[CrDataTransfer];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      line_free_q  <= '1;
+      slot_holds_q <= '0;
+    end else begin
+      if (dispatch) begin
+        line_free_q             <= line_free_q & ~line_pick;
+        slot_holds_q[pick_slot] <= 1'b1;
+      end
+      if (rsp_valid_i && !rsp_keeps_line) begin
+        line_free_q[rsp_line]    <= 1'b1;
+        slot_holds_q[rsp_slot_i] <= 1'b0;
+      end
+      if (head_retire && head_holds) begin
+        line_free_q[head_line] <= 1'b1;
+        slot_holds_q[rd_ptr_q] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (dispatch) begin
+      slot_line_q[pick_slot] <= line_pick_index;
+    end
+    if (rsp_valid_i && rsp_keeps_line) begin
+      line_data_q[rsp_line] <= rsp_data_i;
     end
   end
 
@@ -357,7 +438,7 @@ module dz_snoop_unit #(
       cr_q.resp <= head_dvm ? 5'b00000 : slot_cr_q[rd_ptr_q];
     end
     if (cd_send) begin
-      cd_q.data <= slot_data_q[rd_ptr_q][cd_beat*BusBits+:BusBits];
+      cd_q.data <= line_data_q[head_line][cd_beat*BusBits+:BusBits];
       cd_q.last <= cd_last;
     end
   end
@@ -452,6 +533,18 @@ module dz_snoop_unit #(
   cmp_count_bound :
   assert property (!(tlbm_sync_done_i && cmp_count_q == '1 && !cmp_fire))
   else $error("dz_snoop_unit: DVM Complete counter overflow");
+
+  line_reserve_kept :
+  assert property (free_count >= reserved)
+  else $error("dz_snoop_unit: no line buffer left for the two oldest snoops");
+
+  line_owned_once :
+  assert property ($countones(slot_holds_q) + $countones(line_free_q) == Lines)
+  else $error("dz_snoop_unit: line buffer lost or shared");
+
+  cd_from_own_line :
+  assert property (cd_send |-> head_holds)
+  else $error("dz_snoop_unit: CD sent by a slot without a line buffer");
 
   no_ac_when_full :
   assert property (ac_push |-> int'(count_q) < Slots)

@@ -49,6 +49,27 @@ Top-level testbench
 - The scoreboard checks every load against the per-address order of stores. Store data is unique per byte, and a load fails when the value it returns cannot be placed in the coherence order, is older than a value its core has already seen, or is older than its core's own latest store. AMO and SC results are checked too. At the end of every test every line is flushed and the memory image is compared byte by byte.
 - Tests are selected by plusarg. The list covers the main path, every snoop type against every line state, atomics, CBOs, fences, NC ordering and exclusives, R and B errors, reset in mid-traffic, the design-review cases, and random mixes of one to four caches over a small address pool at the default build and four L1 corners.
 
+L2 top-level testbench
+======================
+
+``dv/l2tb/dz_l2tb_top.sv`` builds two to four L2 caches of one configuration on the behavioral interconnect, with a behavioral L1 agent on every inner port (``dv/l2tb/dz_l2tb_l1.sv``). ``dv/l2tb/run_l2tb.sh`` builds it once per build and L2 count and selects the test by plusarg. It reuses the interconnect and its checker, the ACE monitor, the reference model and the scoreboard of the L1 testbench, with one scoreboard core per L1 agent.
+
+- Each agent keeps its own line states and data. It performs random loads and stores on its copy, sends GetShared, GetUnique, Upgrade, Zero, Clean, Flush, Inval, UcRead and UcWrite, evicts with PutClean or PutDirty, acknowledges every data, Upgrade and Zero grant after zero to three cycles, and answers probes after a set or random delay. A Put already queued for the probed line leaves ahead of the answer on the release channel.
+- Loads go through the scoreboard like core loads. Every store makes a new version of its line, and every line the L2 hands over is checked against those versions: grant data must be the latest version, snoop data must be a version current between the AC handshake and the last CD beat, and memory after a CBO or a cleaning snoop round must hold a version at least as new as the request.
+- At every grant and store no other L1 of any L2 may hold the line against the single-writer rule.
+- At the end every line is taken out by a CleanInvalid round, no L1 may hold anything, and memory is compared with the model and with the latest versions.
+
+Inclusion is judged from the ports. For every L2 the testbench tracks from its ACE traffic whether it may hold each line, and Shared or Unique. The run fails when
+
+- an L1 is granted a line that its L2 cannot hold on ACE, or granted it Unique while the L2 holds it Shared,
+- an L2 raises AW for a WriteBack or Evict of a line that one of its L1s still holds or is receiving,
+- an L2 answers an invalidating snoop (ReadUnique, CleanInvalid, MakeInvalid, or any snoop answered as not held) while one of its L1s holds the line or is receiving grant beats for it,
+- an L2 answers a ReadShared, ReadClean or ReadNotSharedDirty with IsShared and one of its L1s still holds the line Unique when the last CD beat has been sent.
+
+A clean line can leave an L2 without an ACE transaction, so the tracked L2 state is an upper bound. An L1 that keeps a line which its L2 dropped silently is therefore not seen until the next snoop, writeback or grant of that line.
+
+The tests are the random mix at builds 1, 3 and 5 with several seeds, with and without CBOs and uncached accesses, one seed per build with a reset in mid-traffic after which a request waits at every inner port for the first ready cycle, and the directed tests of the design-review cases R5, R7, R10, S2, S5 and S6, of CBOs and of uncached accesses.
+
 Measurements
 ============
 
@@ -73,12 +94,21 @@ Measurements
    * - CR after the AC handshake, saturating core traffic
      - at most 32 cycles
      - ``top_snoop_busy``
+   * - L2 hit, request handshake to first grant beat
+     - 9 cycles
+     - ``l2tb_hit_b1``
+   * - L2 CR after the AC handshake, inner side idle, L1 probe answers in 3 cycles
+     - at most 8 cycles
+     - ``l2tb_snoop_idle_b1``, ``l2tb_r10_snoop_probe_b1``
+   * - L2 CR after the AC handshake, saturating inner-port traffic
+     - at most 32 cycles
+     - ``l2tb_snoop_busy_b1``
 
 The results as measured are in the README. Each test prints its figure against the target and fails when the target is missed.
 
 What is not verified yet
 ========================
 
-- The L2 top is not assembled, so the L2 has unit tests only.
+- The L2 testbench drives no APB traffic, no DVM messages and no LR or SC on the uncached path, and cannot inject array errors. Poison reaches the L2 only through the L1 agents' probe answers and PutDirty.
 - Array errors cannot be injected at the top level yet, so ECC correction, poisoned lines and the scrubber are tested only in the array unit tests.
 - Coverage, formal and mutation results are in ``formal.rst`` and ``mutants.rst`` where they exist. Line and branch coverage has not been measured.

@@ -246,7 +246,10 @@ module dz_tb_ace_checker #(
     case (rec.snoop)
       dz_pkg::AcSnoopReadOnce, dz_pkg::AcSnoopReadShared, dz_pkg::AcSnoopReadClean,
       dz_pkg::AcSnoopReadNotSharedDirty: begin
-        if (passed) fail(master, $sformatf("PassDirty on snoop %b", rec.snoop));
+        // ReadShared takes a poisoned dirty line with PassDirty and Error
+        if (passed && !(rec.snoop == dz_pkg::AcSnoopReadShared && error)) begin
+          fail(master, $sformatf("PassDirty on snoop %b", rec.snoop));
+        end
       end
       dz_pkg::AcSnoopReadUnique, dz_pkg::AcSnoopCleanInvalid: begin
         if (shared) fail(master, $sformatf("IsShared on invalidating snoop %b", rec.snoop));

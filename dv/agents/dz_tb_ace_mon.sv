@@ -3,7 +3,8 @@ module dz_tb_ace_mon #(
   parameter dz_pkg::dz_cfg_t Cfg = dz_pkg::DzL1Default,
   parameter int unsigned Index = 0,
   parameter type ace_req_t = logic,
-  parameter type ace_rsp_t = logic
+  parameter type ace_rsp_t = logic,
+  parameter bit  SilentPoison = 1'b0  // a dirty line may turn poisoned without ACE traffic
 ) (
   input logic     clk_i,
   input logic     rst_ni,
@@ -184,6 +185,7 @@ module dz_tb_ace_mon #(
       states.push_back(ST_PD);
       return;
     end
+    if (SilentPoison && l.may_dirty) states.push_back(ST_PD);
     case (l.held)
       HELD_S: begin
         if (l.dirty) begin

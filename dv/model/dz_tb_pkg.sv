@@ -2,7 +2,7 @@ package dz_tb_pkg;
 
   import dz_pkg::*;
 
-  localparam int unsigned MaxCores = 4;
+  localparam int unsigned MaxCores = 8;
   localparam int unsigned ObsKeep = 8;  // observations kept per core and byte
 
   typedef logic [63:0] addr_t;

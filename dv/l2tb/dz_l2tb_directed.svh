@@ -1,0 +1,467 @@
+    // HELPERS OF THE DIRECTED TESTS
+    int line_next;
+
+    // A pool line no L1 holds, each call the next one
+    function addr_t next_line();
+      addr_t line;
+      line = pool[line_next % pool.size()];
+      line_next++;
+      return line;
+    endfunction
+
+    // A line of its own set, away from the pool, with known contents
+    function addr_t far_line(int k);
+      addr_t line;
+      line = FarBase + addr_t'(k * 3 * LineBytes) + addr_t'((k % 5) * SetStride);
+      if (!version_known(line)) init_line(line, 1'b1, 1'b1);
+      return line;
+    endfunction
+
+    // Directed agents: stores take GetUnique, loads GetShared, probes answered in a fixed time
+    function void quiet_agents(int answer_delay);
+      for (int a = 0; a < int'(Agents); a++) begin
+        agent_unique_pct[a]    = 0;
+        agent_upgrade_pct[a]   = 0;
+        agent_prb_ready_pct[a] = 100;
+        agent_rel_gap_pct[a]   = 0;
+        agent_ack_delay_max[a] = 0;
+        agent_prb_delay_min[a] = answer_delay;
+        agent_prb_delay_max[a] = answer_delay;
+        agent_max_lines[a]     = 32;
+        agent_window[a]        = 8;
+        agent_max_acq[a]       = 8;
+      end
+    endfunction
+
+    task drop_everywhere(addr_t line);
+      for (int a = 0; a < int'(Agents); a++) begin
+        if (state_of(a, line) != L1_I) do_job(a, J_PUT, line);
+      end
+      wait_all_idle();
+    endtask
+
+    // Puts the line in one of the states below, in L1 a of its L2
+    typedef enum int {
+      SET_L2_CLEAN,   // in the L2, no L1
+      SET_L2_DIRTY,   // dirty in the L2 after a PutDirty
+      SET_L1_SHARED,  // Shared in L1 a and in the other L1 of its L2
+      SET_L1_CLEAN,   // Unique and clean in L1 a
+      SET_L1_DIRTY    // Unique and dirty in L1 a
+    } setup_e;
+
+    task setup(int a, addr_t line, setup_e how);
+      int other;
+      other = (a % Ports == 0) ? a + 1 : a - 1;
+      drop_everywhere(line);
+      case (how)
+        SET_L2_CLEAN: begin
+          wait_job(get(a, DZ_ACQ_GET_SHARED, line));
+          do_job(a, J_PUT, line);
+        end
+        SET_L2_DIRTY: begin
+          do_job(a, J_STORE, line + addr_t'(8 * $urandom_range(LineBytes / 8 - 1)));
+          do_job(a, J_PUT, line);
+        end
+        SET_L1_SHARED: begin
+          wait_job(get(other, DZ_ACQ_GET_SHARED, line));
+          wait_job(get(a, DZ_ACQ_GET_SHARED, line));
+        end
+        SET_L1_CLEAN: begin
+          wait_job(get(a, DZ_ACQ_GET_UNIQUE, line));
+        end
+        default: begin
+          do_job(a, J_STORE, line + addr_t'(8 * $urandom_range(LineBytes / 8 - 1)));
+        end
+      endcase
+      wait_all_idle();
+    endtask
+
+    function int worst_snoop();
+      int worst;
+      worst = -1;
+      for (int k = 0; k < int'(NumL2s); k++) begin
+        int w;
+        w = u_ic.snoop_stat_max(k);
+        if (w > worst) worst = w;
+      end
+      return worst;
+    endfunction
+
+    // L2 HIT LATENCY
+    // Request handshake to first grant beat, for GetShared and GetUnique hits with the ACE
+    // port idle
+    task t_hit_latency();
+      int worst;
+      int count;
+      u_ic.set_mode_fast();
+      quiet_agents(2);
+      worst = 0;
+      count = 0;
+      for (int i = 0; i < 6; i++) begin
+        addr_t line;
+        l2tb_job j;
+        line = next_line();
+        setup(0, line, (i % 2 == 0) ? SET_L2_CLEAN : SET_L2_DIRTY);
+        j = get(0, (i % 3 == 0) ? DZ_ACQ_GET_UNIQUE : DZ_ACQ_GET_SHARED, line);
+        wait_job(j);
+        $display("%s hit of line %h: first grant beat %0d cycles after the request",
+                 j.get_op.name(), line, j.gnt_cycle - j.acq_cycle);
+        if (j.gnt_cycle - j.acq_cycle > worst) worst = int'(j.gnt_cycle - j.acq_cycle);
+        count++;
+        do_job(0, J_PUT, line);
+      end
+      wait_all_idle();
+      measure("l2_hit_latency", real'(worst), real'(HitTarget), 1'b0);
+      final_check();
+    endtask
+
+    // SNOOP LATENCY, INNER SIDE IDLE
+    // Every snoop type against the line in the L2 only, clean or dirty, and in an L1 Shared,
+    // Unique clean and Unique dirty; the L1s answer probes in three cycles
+    task t_snoop_idle();
+      int worst;
+      u_ic.set_mode_fast();
+      quiet_agents(ProbeAnswer - 1);
+      worst = 0;
+      foreach (SnoopKinds[s]) begin
+        for (int how = 0; how < 5; how++) begin
+          addr_t line;
+          int lat;
+          line = next_line();
+          setup(0, line, setup_e'(how));
+          u_ic.snoop_stat_clear();
+          phantom(line, SnoopKinds[s]);
+          wait_all_idle();
+          lat = worst_snoop();
+          $display("snoop %b to a line %s: CR %0d cycles after AC", SnoopKinds[s],
+                   setup_e'(how), lat);
+          if (lat > worst) worst = lat;
+        end
+      end
+      measure("l2_snoop_cr_latency_idle", real'(worst), real'(SnoopIdleTarget), 1'b0);
+      final_check();
+    endtask
+
+    // SNOOP LATENCY UNDER SATURATING INNER TRAFFIC
+    task t_snoop_busy();
+      int worst;
+      int count;
+      for (int a = 0; a < int'(Agents); a++) begin
+        agent_prb_delay_min[a] = ProbeAnswer - 1;
+        agent_prb_delay_max[a] = ProbeAnswer - 1;
+        agent_prb_ready_pct[a] = 100;
+        agent_rel_gap_pct[a]   = 0;
+        agent_window[a]        = 8;
+        agent_max_acq[a]       = 8;
+      end
+      saturate = 1'b1;
+      snoop_gap = 40;
+      traffic_on = 1'b1;
+      fork
+        random_phase(ops);
+        begin
+          cycles(300);
+          u_ic.snoop_stat_clear();
+        end
+      join
+      count = 0;
+      for (int k = 0; k < int'(NumL2s); k++) count += u_ic.snoop_stat_count(k);
+      worst = worst_snoop();
+      $display("%0d snoops under saturating inner traffic", count);
+      if (count < 20) fail($sformatf("only %0d snoops measured", count));
+      measure("l2_snoop_cr_latency_busy", real'(worst), real'(SnoopBusyTarget), 1'b0);
+      final_check();
+    endtask
+
+    // R5: AN L2 VICTIM HELD DIRTY BY AN L1
+    // L1 0 holds the line dirty and answers probes late. The other L1 fills the set until the
+    // L2 picks the line as victim and probes L1 0, and a snoop is sent at once, so it meets the
+    // victim before its WriteBack. The snoop data and memory must carry L1 0's data.
+    task t_r5_victim_dirty();
+      logic [3:0] kinds[3] = '{AcSnoopReadUnique, AcSnoopReadShared, AcSnoopCleanInvalid};
+      int hits;
+      u_ic.set_mode_fast();
+      quiet_agents(1);
+      hits = 0;
+      for (int round = 0; round < 3; round++) begin
+        addr_t victim;
+        int seen;
+        bit met;
+        victim = pool[round * (Cfg.ways + 2) % pool.size()];
+        foreach (pool[i]) drop_everywhere(pool[i]);
+        setup(0, victim, SET_L1_DIRTY);
+        agent_prb_delay_min[0] = 30;
+        agent_prb_delay_max[0] = 30;
+        seen = probes_seen[0];
+        met = 1'b0;
+        for (int w = 1; w < int'(Cfg.ways) + 2 && !met; w++) begin
+          l2tb_job j;
+          if (!version_known(victim + addr_t'(w * SetStride))) begin
+            init_line(victim + addr_t'(w * SetStride), 1'b1, 1'b1);
+          end
+          j = get(1, DZ_ACQ_GET_SHARED, victim + addr_t'(w * SetStride));
+          while (!j.done && !met) begin
+            @(posedge clk);
+            if (probes_seen[0] != seen && probe_last_line[0] == victim) met = 1'b1;
+          end
+        end
+        if (!met) begin
+          fail($sformatf("R5 round %0d: the L2 never chose line %h as victim", round, victim));
+          continue;
+        end
+        hits++;
+        phantom(victim, kinds[round]);
+        wait_all_idle();
+        agent_prb_delay_min[0] = 1;
+        agent_prb_delay_max[0] = 1;
+        if (state_of(0, victim) != L1_I) fail("R5: L1 0 kept the victim line");
+      end
+      $display("R5: %0d snoops met a victim held dirty by an L1", hits);
+      final_check();
+    endtask
+
+    // R7: PUTS ARE NOT STUCK BEHIND GETS
+    // Reads take 300 cycles, so Gets fill the MSHRs and the request channels stall. A PutDirty
+    // must still be taken at once, and a snoop to its line must be answered with its data long
+    // before any Get is granted.
+    task t_r7_put_behind_get();
+      addr_t line;
+      l2tb_job gets[$];
+      l2tb_job put;
+      longint start;
+      int lat;
+      u_ic.set_mode_fast();
+      quiet_agents(1);
+      line = next_line();
+      setup(0, line, SET_L1_DIRTY);
+      u_ic.set_mode_fixed(300);
+      for (int a = 0; a < int'(Ports); a++) begin
+        agent_max_acq[a] = 32;
+        agent_window[a]  = 40;
+      end
+      for (int k = 0; k < 2 * int'(Cfg.mshrs) + 8; k++) begin
+        gets.push_back(get(k % 2, DZ_ACQ_GET_SHARED, far_line(k)));
+      end
+      cycles(40);
+      put = job(0, J_PUT, line);
+      start = longint'(cycle);
+      u_ic.snoop_stat_clear();
+      phantom(line, AcSnoopReadUnique);
+      lat = int'(longint'(cycle) - start);
+      $display("R7: PutDirty and snoop done %0d cycles after the Put was queued", lat);
+      foreach (gets[i]) begin
+        if (gets[i].done && gets[i].gnt_cycle < longint'(cycle)) begin
+          fail("R7: a Get was granted before the snoop was answered; the reads were not slow enough");
+          break;
+        end
+      end
+      if (lat > 200) fail($sformatf("R7: the Put and the snoop took %0d cycles behind the Gets", lat));
+      measure("l2_snoop_cr_latency_gets_pending", real'(worst_snoop()), real'(SnoopBusyTarget),
+              1'b0);
+      foreach (gets[i]) wait_job(gets[i], 40000);
+      u_ic.set_mode_fast();
+      final_check();
+    endtask
+
+    // R10: INVALIDATING SNOOPS TO LINES IN AN L1
+    task t_r10_snoop_probe();
+      logic [3:0] kinds[3] = '{AcSnoopReadUnique, AcSnoopCleanInvalid, AcSnoopMakeInvalid};
+      setup_e states[3] = '{SET_L1_SHARED, SET_L1_CLEAN, SET_L1_DIRTY};
+      int worst;
+      u_ic.set_mode_fast();
+      quiet_agents(ProbeAnswer - 1);
+      worst = 0;
+      foreach (kinds[s]) begin
+        foreach (states[h]) begin
+          addr_t line;
+          int lat;
+          line = next_line();
+          setup(0, line, states[h]);
+          u_ic.snoop_stat_clear();
+          phantom(line, kinds[s]);
+          wait_all_idle();
+          lat = worst_snoop();
+          $display("snoop %b to a line %s: CR %0d cycles after AC", kinds[s], states[h].name(), lat);
+          if (lat > worst) worst = lat;
+        end
+      end
+      measure("l2_snoop_cr_latency_l1_held", real'(worst), real'(SnoopIdleTarget), 1'b0);
+      final_check();
+    endtask
+
+    // S2: A GRANT MADE AFTER AN EARLY PROBE
+    // An L1 asks for a line the L2 holds, and an invalidating snoop arrives 0 to 15 cycles after
+    // the request, so the grant can leave between the early probe and the CR. The inclusion
+    // check at the CR fails if the L1 keeps the line.
+    task t_s2_grant_after_probe();
+      int granted_first;
+      u_ic.set_mode_fast();
+      quiet_agents(ProbeAnswer - 1);
+      for (int a = 0; a < int'(Agents); a++) agent_ack_delay_max[a] = 3;
+      granted_first = 0;
+      for (int offset = 0; offset < 16; offset++) begin
+        addr_t line;
+        l2tb_job j;
+        longint done_before;
+        line = next_line();
+        setup(1, line, SET_L2_CLEAN);
+        j = get(0, (offset % 2 == 0) ? DZ_ACQ_GET_SHARED : DZ_ACQ_GET_UNIQUE, line);
+        while (j.acq_cycle == 0 && !j.done) @(posedge clk);
+        cycles(offset);
+        phantom(line, (offset % 3 == 2) ? AcSnoopCleanInvalid : AcSnoopReadUnique);
+        wait_job(j);
+        if (j.gnt_cycle < longint'(cycle)) granted_first++;
+        wait_all_idle();
+      end
+      $display("S2: %0d of 16 grants left before the snoop's CR", granted_first);
+      final_check();
+    endtask
+
+    // S5: A PENDING PUT IS SENT BEFORE THE PROBE ANSWER
+    task t_s5_put_before_answer();
+      logic [3:0] kinds[4] = '{AcSnoopReadUnique, AcSnoopReadShared, AcSnoopCleanShared,
+                               AcSnoopCleanInvalid};
+      u_ic.set_mode_fast();
+      quiet_agents(ProbeAnswer - 1);
+
+      // A Unique clean line without a Put: the answer without data is final
+      foreach (kinds[s]) begin
+        addr_t line;
+        line = next_line();
+        setup(0, line, SET_L1_CLEAN);
+        u_ic.snoop_stat_clear();
+        phantom(line, kinds[s]);
+        wait_all_idle();
+        if (worst_snoop() > int'(SnoopBusyTarget)) begin
+          fail($sformatf("S5: snoop %b to a clean Unique line in an L1 took %0d cycles", kinds[s],
+                         worst_snoop()));
+        end
+      end
+
+      // A Put held back on the release channel until the probe has been answered behind it
+      for (int round = 0; round < 8; round++) begin
+        addr_t line;
+        int seen;
+        int n;
+        line = next_line();
+        setup(0, line, (round % 2 == 0) ? SET_L1_DIRTY : SET_L1_CLEAN);
+        agent_rel_hold[0] = 1'b1;
+        void'(job(0, J_PUT, line));
+        cycles(2);
+        seen = probes_seen[0];
+        fork
+          phantom(line, kinds[round % 4]);
+        join_none
+        n = 0;
+        while (probes_seen[0] == seen && n < 200) begin
+          @(posedge clk);
+          n++;
+        end
+        if (probes_seen[0] == seen) fail($sformatf("S5 round %0d: L1 0 was never probed", round));
+        cycles(ProbeAnswer + 8);
+        agent_rel_hold[0] = 1'b0;
+        wait fork;
+        wait_all_idle();
+      end
+      final_check();
+    endtask
+
+    // S6: POISON FROM AN L1 REACHES THE CR
+    // L1 0's dirty data is uncorrectable. A snoop that takes it must carry Error in the CR, so
+    // the CR cannot leave before the probe answer with its poison flag has been checked.
+    task t_s6_poison();
+      logic [3:0] kinds[3] = '{AcSnoopReadUnique, AcSnoopReadShared, AcSnoopCleanInvalid};
+      u_ic.set_mode_fast();
+      quiet_agents(ProbeAnswer - 1);
+      foreach (kinds[s]) begin
+        addr_t line;
+        int earlier;
+        line = next_line();
+        setup(0, line, SET_L1_DIRTY);
+        agent_poison[0] = 1'b1;
+        earlier = u_ic.phantom_log.size();
+        phantom(line, kinds[s]);
+        agent_poison[0] = 1'b0;
+        wait_all_idle();
+        if (u_ic.phantom_log.size() > earlier && !u_ic.phantom_log[$].error) begin
+          fail($sformatf("S6: snoop %b took poisoned L1 data without Error in the CR", kinds[s]));
+        end
+
+        // A later request of the line gets an error, never the data as good
+        if (kinds[s] != AcSnoopReadUnique) begin
+          l2tb_job j;
+          j = get(1, DZ_ACQ_GET_SHARED, line);
+          j.err_ok = 1'b1;
+          wait_job(j);
+          if (j.err != DZ_ERR_ECC) fail($sformatf("S6: line %h granted with %s after poison", line,
+                                                 j.err.name()));
+          if (state_of(1, line) != L1_I) do_job(1, J_PUT, line);
+        end
+      end
+
+      // A poisoned PutDirty
+      begin
+        addr_t line;
+        l2tb_job j;
+        line = next_line();
+        setup(0, line, SET_L1_DIRTY);
+        agent_poison[0] = 1'b1;
+        do_job(0, J_PUT, line);
+        agent_poison[0] = 1'b0;
+        wait_all_idle();
+        j = get(1, DZ_ACQ_GET_SHARED, line);
+        j.err_ok = 1'b1;
+        wait_job(j);
+        if (j.err != DZ_ERR_ECC) fail($sformatf("S6: line %h granted with %s after a poisoned Put",
+                                               line, j.err.name()));
+        if (state_of(1, line) != L1_I) do_job(1, J_PUT, line);
+      end
+      final_check();
+    endtask
+
+    // CBOS FROM AN L1
+    task t_cbo();
+      job_e kinds[4] = '{J_CLEAN, J_FLUSH, J_INVAL, J_ZERO};
+      u_ic.set_mode_fast();
+      quiet_agents(1);
+      foreach (kinds[c]) begin
+        for (int how = 0; how < 7; how++) begin
+          addr_t line;
+          line = next_line();
+          if (how < 5) setup(0, line, setup_e'(how));
+          else setup(how == 5 ? 1 : Ports, line, SET_L1_DIRTY);
+          do_job(0, kinds[c], line + addr_t'($urandom_range(LineBytes - 1)), 0);
+          if (kinds[c] inside {J_FLUSH, J_INVAL}) begin
+            for (int a = 0; a < int'(Agents); a++) begin
+              if (state_of(a, line) != L1_I) begin
+                fail($sformatf("%s of line %h: L1 %0d still holds it", kinds[c].name(), line, a));
+              end
+            end
+          end
+          if (kinds[c] == J_ZERO && (state_of(0, line) != L1_U || latest(line) != '0)) begin
+            fail($sformatf("Zero of line %h: L1 0 holds it %s", line, state_of(0, line).name()));
+          end
+          wait_all_idle();
+        end
+      end
+      final_check();
+    endtask
+
+    // UNCACHED ACCESSES FROM THE L1S
+    task t_uncached();
+      u_ic.set_mode_random();
+      quiet_agents(1);
+      for (int k = 0; k < ops; k++) begin
+        for (int a = 0; a < int'(Agents); a++) begin
+          addr_t nc;
+          int size;
+          size = $urandom_range(3);
+          nc = nc_pool[a][$urandom_range(1)] +
+               addr_t'(($urandom_range(LineBytes - 1) >> size) << size);
+          void'(job(a, $urandom_range(1) ? J_UC_LOAD : J_UC_STORE, nc, size));
+        end
+        if (k % 8 == 7) wait_all_idle();
+      end
+      wait_all_idle();
+      final_check();
+    endtask

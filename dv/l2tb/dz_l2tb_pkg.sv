@@ -1,0 +1,469 @@
+package dz_l2tb_pkg;
+
+  import dz_pkg::*;
+  import dz_tb_pkg::*;
+
+  localparam int unsigned MaxL2s = 4;
+  localparam int unsigned MaxAgents = MaxCores;  // one scoreboard core per L1 agent
+  localparam int unsigned MaxLineBits = 1024;
+  localparam int unsigned MaxBusBits = 512;
+
+  typedef logic [MaxLineBits-1:0] line_t;
+  typedef logic [MaxBusBits-1:0] bus_t;
+
+  typedef enum int {
+    L1_I,
+    L1_S,
+    L1_U
+  } l1_state_e;
+
+  // RUN SHAPE
+  int unsigned line_bytes = 64;
+  int unsigned ace_beats = 1;
+  int unsigned ace_bus_bits = 64;
+  int unsigned num_l2s = 2;
+  int unsigned ports_per_l2 = 2;
+
+  function automatic int unsigned l2_of(int unsigned agent);
+    return agent / ports_per_l2;
+  endfunction
+
+  function automatic addr_t line_of(addr_t addr);
+    return addr & ~addr_t'(line_bytes - 1);
+  endfunction
+
+  function automatic line_t line_mask();
+    line_t mask;
+    mask = '0;
+    for (int unsigned i = 0; i < line_bytes * 8; i++) mask[i] = 1'b1;
+    return mask;
+  endfunction
+
+  // GOLDEN LINE HISTORY
+  // Every store an agent performs on its Unique copy makes a new version of the line. A
+  // version is current from its cycle until the next one; data seen at a port must be a
+  // version that was current at some time in the window of the transfer.
+  typedef struct {
+    longint cycle;
+    line_t  value;
+  } version_t;
+
+  version_t versions[addr_t][$];
+  bit       poisoned_line[addr_t];
+
+  function automatic void version_init(addr_t line, line_t value);
+    version_t v;
+    v.cycle = 0;
+    v.value = value & line_mask();
+    versions[line].delete();
+    versions[line].push_back(v);
+  endfunction
+
+  function automatic bit version_known(addr_t line);
+    return versions.exists(line);
+  endfunction
+
+  function automatic line_t latest(addr_t line);
+    return versions[line][$].value;
+  endfunction
+
+  function automatic void version_write(addr_t line, line_t value);
+    version_t v;
+    v.cycle = longint'(cycle);
+    v.value = value & line_mask();
+    versions[line].push_back(v);
+    if (versions[line].size() > 512) void'(versions[line].pop_front());
+  endfunction
+
+  // A version current at some time in [from, to]
+  function automatic bit version_in_window(addr_t line, line_t value, longint from, longint to);
+    int last;
+    value &= line_mask();
+    last = versions[line].size() - 1;
+    for (int i = last; i >= 0; i--) begin
+      if (versions[line][i].cycle > to) continue;
+      if (i < last && versions[line][i+1].cycle < from) break;
+      if (versions[line][i].value == value) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic string line_hex(line_t value);
+    return $sformatf("%0h", value & line_mask());
+  endfunction
+
+  // L1 AGENT LINES
+  class l1_line;
+    l1_state_e state;
+    bit        dirty;
+    line_t     data;
+  endclass
+
+  l1_line held[MaxAgents][addr_t];
+  int     receiving[MaxAgents][addr_t];  // data grant of the line with beats in flight
+  int     probes_seen[MaxAgents];
+  addr_t  probe_last_line[MaxAgents];
+  dz_prb_op_e probe_last_op[MaxAgents];
+
+  function automatic l1_state_e state_of(int unsigned agent, addr_t line);
+    return held[agent].exists(line) ? held[agent][line].state : L1_I;
+  endfunction
+
+  function automatic bit agent_dirty(int unsigned agent, addr_t line);
+    return held[agent].exists(line) && held[agent][line].dirty;
+  endfunction
+
+  function automatic void agents_reset();
+    for (int unsigned a = 0; a < MaxAgents; a++) begin
+      held[a].delete();
+      receiving[a].delete();
+    end
+  endfunction
+
+  // ACE STATE OF EACH L2
+  // What each L2 may hold, from its own ACE traffic: Invalid is exact, Shared and Unique are
+  // upper bounds because a clean line may leave without a transaction.
+  l1_state_e l2_held[MaxL2s][addr_t];
+
+  function automatic l1_state_e l2_state(int unsigned l2, addr_t line);
+    return l2_held[l2].exists(line) ? l2_held[l2][line] : L1_I;
+  endfunction
+
+  function automatic void l2_set(int unsigned l2, addr_t line, l1_state_e state);
+    if (state == L1_I) l2_held[l2].delete(line);
+    else l2_held[l2][line] = state;
+  endfunction
+
+  // COHERENCE AND INCLUSION CHECKS
+  int unsigned inclusion_checks;
+  bit          dump_request;
+
+  // Single writer over every L1 of every L2
+  function automatic void check_swmr(int unsigned agent, addr_t line, bit is_unique, string what);
+    for (int unsigned b = 0; b < num_l2s * ports_per_l2; b++) begin
+      if (b == agent) continue;
+      if (is_unique && state_of(b, line) != L1_I) begin
+        fail($sformatf("%s: L1 %0d holds line %h Unique while L1 %0d holds it %s", what, agent,
+                       line, b, state_of(b, line).name()));
+      end
+      if (!is_unique && state_of(b, line) == L1_U) begin
+        fail($sformatf("%s: L1 %0d holds line %h while L1 %0d holds it Unique", what, agent,
+                       line, b));
+      end
+    end
+  endfunction
+
+  // No L1 of the L2 keeps the line
+  function automatic void check_l1s_invalid(int unsigned l2, addr_t line, string what);
+    inclusion_checks++;
+    for (int unsigned p = 0; p < ports_per_l2; p++) begin
+      int unsigned a;
+      a = l2 * ports_per_l2 + p;
+      if (state_of(a, line) != L1_I || receiving[a].exists(line)) begin
+        fail($sformatf("inclusion: L1 %0d holds line %h %s%s after %s of L2 %0d", a, line,
+                       state_of(a, line).name(), receiving[a].exists(line) ?
+                       " (grant beats in flight)" : "", what, l2));
+      end
+    end
+  endfunction
+
+  function automatic void check_l1s_not_unique(int unsigned l2, addr_t line, string what);
+    inclusion_checks++;
+    for (int unsigned p = 0; p < ports_per_l2; p++) begin
+      int unsigned a;
+      a = l2 * ports_per_l2 + p;
+      if (state_of(a, line) == L1_U) begin
+        fail($sformatf("inclusion: L1 %0d holds line %h Unique after %s of L2 %0d left it Shared",
+                       a, line, what, l2));
+      end
+    end
+  endfunction
+
+  // A grant needs the line in the L2, Unique for a Unique grant
+  function automatic void check_grant_inclusion(int unsigned agent, addr_t line, bit is_unique);
+    l1_state_e l2s;
+    inclusion_checks++;
+    l2s = l2_state(l2_of(agent), line);
+    if (l2s == L1_I) begin
+      fail($sformatf("inclusion: L1 %0d granted line %h, which L2 %0d does not hold on ACE",
+                     agent, line, l2_of(agent)));
+    end else if (is_unique && l2s != L1_U) begin
+      fail($sformatf("inclusion: L1 %0d granted line %h Unique while L2 %0d holds it Shared",
+                     agent, line, l2_of(agent)));
+    end
+  endfunction
+
+  // ACE OBSERVATION OF EACH L2
+  typedef struct {
+    addr_t      line;
+    logic [3:0] snoop;
+    longint     ac_cycle;
+    logic [4:0] cr;
+  } snoop_obs_t;
+
+  typedef enum int {
+    OBS_NONE,
+    OBS_READ_SHARED,
+    OBS_READ_UNIQUE,
+    OBS_MAKE_UNIQUE,
+    OBS_CLEAN_INVALID
+  } obs_read_e;
+
+  typedef struct {
+    obs_read_e kind;
+    addr_t     line;
+  } obs_read_t;
+
+  obs_read_t  obs_reads[MaxL2s][int][$];  // by ARID, in AR order
+  snoop_obs_t obs_ac[MaxL2s][$];
+  snoop_obs_t obs_cd_due[MaxL2s][$];
+  bus_t       obs_cd_beats[MaxL2s][$];
+  longint     snoop_data_checks;
+
+  function automatic void obs_clear(int unsigned k);
+    obs_reads[k].delete();
+    obs_ac[k].delete();
+    obs_cd_due[k].delete();
+    obs_cd_beats[k].delete();
+    l2_held[k].delete();
+  endfunction
+
+  function automatic void obs_ar(int unsigned l2, int id, addr_t addr, logic [3:0] snoop,
+                                 logic [1:0] domain);
+    obs_read_t rd;
+    rd.kind = OBS_NONE;
+    rd.line = line_of(addr);
+    if (domain == AxDomainInner || domain == AxDomainOuter) begin
+      case (snoop)
+        ArSnoopReadShared, ArSnoopReadClean, ArSnoopReadNotSharedDirty: rd.kind = OBS_READ_SHARED;
+        ArSnoopReadUnique: rd.kind = OBS_READ_UNIQUE;
+        ArSnoopCleanUnique, ArSnoopMakeUnique: rd.kind = OBS_MAKE_UNIQUE;
+        ArSnoopCleanInvalid: rd.kind = OBS_CLEAN_INVALID;
+        default: rd.kind = OBS_NONE;
+      endcase
+    end
+    obs_reads[l2][id].push_back(rd);
+  endfunction
+
+  function automatic void obs_r_last(int unsigned l2, int id, logic [3:0] resp);
+    obs_read_t rd;
+    if (!obs_reads[l2].exists(id) || obs_reads[l2][id].size() == 0) return;
+    rd = obs_reads[l2][id].pop_front();
+    if (resp[1] && !resp[RrespPassDirty]) begin
+      if (rd.kind == OBS_CLEAN_INVALID) l2_set(l2, rd.line, L1_I);
+      return;
+    end
+    case (rd.kind)
+      OBS_READ_SHARED: l2_set(l2, rd.line, resp[RrespIsShared] ? L1_S : L1_U);
+      OBS_READ_UNIQUE, OBS_MAKE_UNIQUE: l2_set(l2, rd.line, L1_U);
+      OBS_CLEAN_INVALID: l2_set(l2, rd.line, L1_I);
+      default: ;
+    endcase
+  endfunction
+
+  // WriteBack and Evict leave the L2 only after every L1 copy is gone
+  function automatic void obs_aw(int unsigned l2, addr_t addr, logic [2:0] snoop,
+                                 logic [1:0] domain);
+    addr_t line;
+    if (!(domain == AxDomainInner || domain == AxDomainOuter)) return;
+    line = line_of(addr);
+    if (snoop == AwSnoopWriteBack || snoop == AwSnoopEvict) begin
+      check_l1s_invalid(l2, line, snoop == AwSnoopEvict ? "Evict" : "WriteBack");
+      l2_set(l2, line, L1_I);
+    end
+  endfunction
+
+  function automatic void obs_ac_hs(int unsigned l2, addr_t addr, logic [3:0] snoop);
+    snoop_obs_t s;
+    s.line     = line_of(addr);
+    s.snoop    = snoop;
+    s.ac_cycle = longint'(cycle);
+    s.cr       = '0;
+    obs_ac[l2].push_back(s);
+  endfunction
+
+  function automatic bit snoop_invalidates(logic [3:0] snoop);
+    return snoop == AcSnoopReadUnique || snoop == AcSnoopCleanInvalid ||
+           snoop == AcSnoopMakeInvalid;
+  endfunction
+
+  function automatic bit snoop_downgrades(logic [3:0] snoop);
+    return snoop == AcSnoopReadShared || snoop == AcSnoopReadClean ||
+           snoop == AcSnoopReadNotSharedDirty;
+  endfunction
+
+  // After the whole answer: the L1s agree with the state the L2 announced
+  function automatic void snoop_finished(int unsigned l2, snoop_obs_t s);
+    string what;
+    what = $sformatf("snoop %b answered %b", s.snoop, s.cr);
+    if (s.cr[CrError]) return;
+    if (snoop_invalidates(s.snoop)) begin
+      check_l1s_invalid(l2, s.line, what);
+    end else if (s.cr == '0) begin
+      check_l1s_invalid(l2, s.line, what);
+    end else if (snoop_downgrades(s.snoop) && s.cr[CrIsShared]) begin
+      check_l1s_not_unique(l2, s.line, what);
+    end
+  endfunction
+
+  function automatic void obs_cr_hs(int unsigned l2, logic [4:0] cr);
+    snoop_obs_t s;
+    if (obs_ac[l2].size() == 0) return;
+    s = obs_ac[l2].pop_front();
+    s.cr = cr;
+    if (s.snoop[3:1] == 3'b111) return;
+
+    // State the L2 keeps, from the snoop table
+    if (snoop_invalidates(s.snoop) && !cr[CrError]) begin
+      l2_set(l2, s.line, L1_I);
+    end else if (s.snoop == AcSnoopReadShared && cr[CrPassDirty] && cr[CrError]) begin
+      l2_set(l2, s.line, L1_I);
+    end else if (snoop_downgrades(s.snoop) && cr[CrIsShared] &&
+                 l2_state(l2, s.line) == L1_U && !cr[CrError]) begin
+      l2_set(l2, s.line, L1_S);
+    end else if (!cr[CrIsShared] && !cr[CrWasUnique] && !cr[CrDataTransfer] &&
+                 s.snoop != AcSnoopCleanInvalid) begin
+      l2_set(l2, s.line, L1_I);
+    end
+
+    // Invalidations are final at the CR; the rest is judged when the data has left
+    if (snoop_invalidates(s.snoop) && !cr[CrError]) check_l1s_invalid(l2, s.line,
+        $sformatf("CR %b to snoop %b", cr, s.snoop));
+    if (cr[CrDataTransfer]) obs_cd_due[l2].push_back(s);
+    else snoop_finished(l2, s);
+    obs_match_cd(l2);
+  endfunction
+
+  function automatic void obs_cd_beat(int unsigned l2, bus_t data);
+    obs_cd_beats[l2].push_back(data);
+    obs_match_cd(l2);
+  endfunction
+
+  // Snoop data must be a version of the line current between the AC and the last CD beat
+  function automatic void obs_match_cd(int unsigned l2);
+    while (obs_cd_due[l2].size() != 0 && obs_cd_beats[l2].size() >= ace_beats) begin
+      snoop_obs_t s;
+      line_t data;
+      s = obs_cd_due[l2].pop_front();
+      data = '0;
+      for (int unsigned b = 0; b < ace_beats; b++) begin
+        bus_t beat;
+        beat = obs_cd_beats[l2].pop_front();
+        for (int unsigned i = 0; i < ace_bus_bits; i++) data[b*ace_bus_bits+i] = beat[i];
+      end
+      if (!s.cr[CrError] && version_known(s.line) && !poisoned_line.exists(s.line)) begin
+        snoop_data_checks++;
+        if (!version_in_window(s.line, data, s.ac_cycle, longint'(cycle))) begin
+          fail($sformatf("L2 %0d: snoop %b to line %h (AC at %0d, CR %b) returned data that the line never held since the AC: %s, latest %s",
+                         l2, s.snoop, s.line, s.ac_cycle, s.cr, line_hex(data),
+                         line_hex(latest(s.line))));
+        end
+      end
+      snoop_finished(l2, s);
+    end
+  endfunction
+
+  // AGENT WORK
+  typedef enum int {
+    J_LOAD,
+    J_STORE,
+    J_CLEAN,
+    J_FLUSH,
+    J_INVAL,
+    J_ZERO,
+    J_UC_LOAD,
+    J_UC_STORE,
+    J_PUT,
+    J_GET
+  } job_e;
+
+  class l2tb_job;
+    job_e       kind;
+    addr_t      addr;
+    int         size;
+    dz_mem_e    mem;
+    int         order;
+    dz_acq_op_e get_op;      // acquire of a J_GET
+    bit         acq_sent;
+    bit         done;
+    bit         dropped;
+    bit         err_ok;      // an error grant is expected
+    dz_err_e    err;
+    longint     acq_cycle;   // request handshake
+    longint     gnt_cycle;   // first grant beat
+    dz_tb_txn   t;
+
+    function new(job_e kind, addr_t addr, int size = 3);
+      this.kind = kind;
+      this.addr = addr;
+      this.size = size;
+      this.mem  = DZ_MEM_WB;
+      this.err  = DZ_ERR_NONE;
+    endfunction
+
+    function string name();
+      return $sformatf("%s a=%h sz=%0d", kind.name(), addr, 1 << size);
+    endfunction
+  endclass
+
+  l2tb_job agent_jobs[MaxAgents][$];
+  int unsigned agent_window[MaxAgents];
+  int unsigned agent_max_lines[MaxAgents];
+  int unsigned agent_max_acq[MaxAgents];
+  int unsigned agent_prb_delay_min[MaxAgents];
+  int unsigned agent_prb_delay_max[MaxAgents];
+  int unsigned agent_ack_delay_max[MaxAgents];
+  int unsigned agent_prb_ready_pct[MaxAgents];
+  int unsigned agent_rel_gap_pct[MaxAgents];
+  int unsigned agent_unique_pct[MaxAgents];    // loads that ask for GetUnique
+  int unsigned agent_upgrade_pct[MaxAgents];   // store misses that take GetShared, then Upgrade
+  bit          agent_rel_hold[MaxAgents];      // no new release message is started
+  bit          agent_poison[MaxAgents];        // dirty data leaves with poison
+  bit          agent_active[MaxAgents];
+  longint      agent_busy_cycle[MaxAgents];    // last cycle with work outstanding
+  longint      agent_progress[MaxAgents];
+  longint      agent_first_ready[MaxAgents];   // first cycle with acq_ready after reset
+  longint      agent_first_hs[MaxAgents];      // first request handshake after reset
+  longint      agent_grants[MaxAgents];
+  longint      agent_puts[MaxAgents];
+  longint      agent_probes[MaxAgents];
+  longint      agent_loads[MaxAgents];
+  longint      agent_stores[MaxAgents];
+  int          agent_last_latency[MaxAgents];
+  bit          agent_idle[MaxAgents];
+
+  function automatic void agent_defaults(int unsigned a);
+    agent_jobs[a].delete();
+    agent_window[a]        = 6;
+    agent_max_lines[a]     = 6;
+    agent_max_acq[a]       = 4;
+    agent_prb_delay_min[a] = 0;
+    agent_prb_delay_max[a] = 6;
+    agent_ack_delay_max[a] = 3;
+    agent_prb_ready_pct[a] = 80;
+    agent_rel_gap_pct[a]   = 10;
+    agent_unique_pct[a]    = 15;
+    agent_upgrade_pct[a]   = 30;
+    agent_rel_hold[a]      = 1'b0;
+    agent_poison[a]        = 1'b0;
+    agent_active[a]        = 1'b1;
+  endfunction
+
+  // Memory checks of CBOs, served by the top, which sees the interconnect's memory
+  typedef struct {
+    addr_t  line;
+    longint from;
+    string  what;
+  } mem_check_t;
+
+  mem_check_t mem_checks[$];
+
+  function automatic void mem_check_at(addr_t line, longint from, string what);
+    mem_check_t c;
+    c.line = line;
+    c.from = from;
+    c.what = what;
+    mem_checks.push_back(c);
+  endfunction
+
+endpackage

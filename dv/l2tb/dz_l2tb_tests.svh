@@ -1,0 +1,525 @@
+  // TEST SETTINGS
+  localparam int unsigned LineBytes = Cfg.line_bytes;
+  localparam int unsigned SetStride = Cfg.sets * Cfg.line_bytes;
+  localparam int unsigned HangCycles = 20000;
+  localparam int unsigned HitTarget = 9;
+  localparam int unsigned SnoopIdleTarget = 8;
+  localparam int unsigned SnoopBusyTarget = 32;
+  localparam int unsigned ProbeAnswer = 3;  // cycles from probe handshake to answer handshake
+
+  localparam addr_t PoolBase = 64'h0010_0000;
+  localparam addr_t NcBase = 64'h0080_0000;
+  localparam addr_t DevBase = 64'h0090_0000;
+  localparam addr_t FarBase = 64'h0040_0000;
+
+  localparam logic [3:0] SnoopKinds[8] = '{
+    AcSnoopReadOnce, AcSnoopReadShared, AcSnoopReadClean, AcSnoopReadNotSharedDirty,
+    AcSnoopReadUnique, AcSnoopCleanInvalid, AcSnoopMakeInvalid, AcSnoopCleanShared
+  };
+
+  string    test_name;
+  int       seed;
+  int       ops;
+  int       reset_at;
+  int       snoop_gap;
+  bit       full_mix;
+  addr_t    pool[$];
+  addr_t    nc_pool[MaxAgents][$];
+  longint   progress_seen;
+  longint   progress_cycle;
+  longint   phantom_checks;
+  bit       traffic_on;
+  longint   release_cycle;
+  int       reset_count;
+  bit       saturate;
+
+  class dz_l2tb_program;
+
+    // ADDRESSES AND MEMORY
+    function void init_line(addr_t line, bit random_fill, bit golden);
+      line_t value;
+      value = '0;
+      for (int i = 0; i < LineBytes; i++) begin
+        addr_t a;
+        byte b;
+        a = line + addr_t'(i);
+        if (random_fill) begin
+          b = byte'($urandom());
+          u_ic.mem_write_byte(a[Cfg.pa_bits-1:0], b);
+        end else begin
+          b = byte'(u_ic.mem_read_byte(a[Cfg.pa_bits-1:0]));
+        end
+        model.init_byte(a, b);
+        value[i*8+:8] = b;
+      end
+      if (golden) version_init(line, value);
+    endfunction
+
+    // Two sets hold more lines than the L2 has ways, and a few lines sit in sets of their own
+    function void make_pool();
+      pool.delete();
+      for (int s = 0; s < 2; s++) begin
+        for (int w = 0; w < int'(Cfg.ways) + 2; w++) begin
+          pool.push_back(PoolBase + addr_t'(s * 5 * LineBytes) + addr_t'((w + 1) * SetStride));
+        end
+      end
+      for (int k = 0; k < 6; k++) pool.push_back(PoolBase + addr_t'((20 + 3 * k) * LineBytes));
+      foreach (pool[i]) init_line(pool[i], 1'b1, 1'b1);
+      for (int a = 0; a < int'(Agents); a++) begin
+        nc_pool[a].delete();
+        nc_pool[a].push_back(NcBase + addr_t'(a * 4096));
+        nc_pool[a].push_back(DevBase + addr_t'(a * 4096));
+        foreach (nc_pool[a][i]) init_line(nc_pool[a][i], 1'b1, 1'b0);
+      end
+    endfunction
+
+    // After a reset every byte starts again from what memory holds
+    function void rebuild_model();
+      model = new(8, LineBytes);
+      foreach (pool[i]) init_line(pool[i], 1'b0, 1'b1);
+      for (int a = 0; a < int'(Agents); a++) begin
+        foreach (nc_pool[a][i]) init_line(nc_pool[a][i], 1'b0, 1'b0);
+      end
+      poisoned_line.delete();
+    endfunction
+
+    function line_t mem_line(addr_t line);
+      return line_t'(u_ic.mem_read_line(line[Cfg.pa_bits-1:0]));
+    endfunction
+
+    // JOBS
+    function l2tb_job job(int a, job_e kind, addr_t addr, int size = 3);
+      l2tb_job j;
+      j = new(kind, addr, size);
+      if (addr >= DevBase && addr < DevBase + 64'h1_0000) j.mem = DZ_MEM_DEVICE;
+      else if (addr >= NcBase && addr < NcBase + 64'h1_0000) j.mem = DZ_MEM_NC;
+      j.order = (a + int'(addr >> 12)) % (1 << Cfg.order_id_bits);
+      agent_jobs[a].push_back(j);
+      return j;
+    endfunction
+
+    function l2tb_job get(int a, dz_acq_op_e op, addr_t line);
+      l2tb_job j;
+      j = job(a, J_GET, line);
+      j.get_op = op;
+      return j;
+    endfunction
+
+    task wait_job(l2tb_job j, int limit = HangCycles);
+      int n;
+      n = 0;
+      while (!j.done && !j.dropped && n < limit) begin
+        @(posedge clk);
+        n++;
+      end
+      if (!j.done && !j.dropped) begin
+        fail($sformatf("%s not finished within %0d cycles", j.name(), limit));
+        finish_test();
+      end
+    endtask
+
+    task do_job(int a, job_e kind, addr_t addr, int size = 3);
+      l2tb_job j;
+      j = job(a, kind, addr, size);
+      wait_job(j);
+    endtask
+
+    task cycles(int n);
+      repeat (n) @(posedge clk);
+    endtask
+
+    function bit all_idle();
+      for (int a = 0; a < int'(Agents); a++) if (!agent_idle[a]) return 1'b0;
+      return u_ic.idle();
+    endfunction
+
+    task wait_all_idle();
+      int n;
+      n = 0;
+      cycles(2);
+      while (!all_idle()) begin
+        @(posedge clk);
+        n++;
+        if (n > HangCycles) begin
+          fail("the L1s and the interconnect did not become idle");
+          finish_test();
+        end
+      end
+    endtask
+
+    // Phantom snoop round from a master that is not modelled. Rounds that clean a line leave
+    // memory with a version at least as new as the round's start.
+    task phantom(addr_t line, logic [3:0] snoop);
+      int earlier;
+      int epoch;
+      longint start;
+      earlier = u_ic.phantom_log.size();
+      start = longint'(cycle);
+      if (snoop == AcSnoopMakeInvalid) begin
+        // MakeInvalid comes with a whole-line write, which becomes the line's next version
+        line_t fresh;
+        for (int i = 0; i < LineBytes; i++) fresh[i*8+:8] = byte'($urandom());
+        u_ic.phantom_make_invalid(line[Cfg.pa_bits-1:0], fresh[Cfg.line_bytes*8-1:0]);
+        epoch = reset_count;
+        while (u_ic.phantom_log.size() == earlier && epoch == reset_count) @(posedge clk);
+        if (epoch != reset_count) return;
+        poisoned_line.delete(line);
+        if (version_known(line)) begin
+          version_write(line, fresh);
+          for (int i = 0; i < LineBytes; i++) model.external_write(line + addr_t'(i), fresh[i*8+:8]);
+        end
+        return;
+      end
+      u_ic.phantom_snoop(line[Cfg.pa_bits-1:0], snoop);
+      epoch = reset_count;
+      while (u_ic.phantom_log.size() == earlier && epoch == reset_count) @(posedge clk);
+      if (epoch != reset_count) return;
+      if (snoop inside {AcSnoopReadUnique, AcSnoopCleanInvalid, AcSnoopCleanShared} &&
+          version_known(line) && !poisoned_line.exists(line)) begin
+        line_t m;
+        m = mem_line(line);
+        phantom_checks++;
+        if (!version_in_window(line, m, start, longint'(cycle))) begin
+          fail($sformatf("snoop %b to line %h: memory after the round holds %s, latest %s",
+                         snoop, line, line_hex(m), line_hex(latest(line))));
+        end
+      end
+    endtask
+
+    // RESET
+    // Assertions are off while reset is asserted, as in the L1 testbench; the port rules in
+    // reset are checked by the agents and the ACE monitors.
+    task assert_reset();
+      $assertoff;
+      rst_n = 1'b0;
+      reset_count++;
+    endtask
+
+    task release_reset();
+      @(negedge clk);
+      rst_n = 1'b1;
+      release_cycle = longint'(cycle);
+      $asserton;
+    endtask
+
+    // Every inner port becomes ready within the sweep bound, and a request presented from the
+    // first cycle is taken in the first ready cycle
+    task wait_ready(bit first_access);
+      int n;
+      n = 0;
+      for (int a = 0; a < int'(Agents); a++) begin
+        while (agent_first_ready[a] < 0) begin
+          @(posedge clk);
+          n++;
+          if (n > 4 * Cfg.sets + 1000) begin
+            fail($sformatf("inner port of L1 %0d never became ready after reset", a));
+            finish_test();
+          end
+        end
+        if (agent_first_ready[a] - release_cycle > longint'(Cfg.sets + 8)) begin
+          fail($sformatf("inner port of L1 %0d ready %0d cycles after reset, bound %0d", a,
+                         agent_first_ready[a] - release_cycle, Cfg.sets + 8));
+        end
+      end
+      if (first_access) begin
+        for (int a = 0; a < int'(Agents); a++) begin
+          while (agent_first_hs[a] < 0 && n < 4 * Cfg.sets + 1000) begin
+            @(posedge clk);
+            n++;
+          end
+          if (agent_first_hs[a] != agent_first_ready[a]) begin
+            fail($sformatf("L1 %0d: request waiting since reset taken in cycle %0d, ready from %0d",
+                           a, agent_first_hs[a], agent_first_ready[a]));
+          end
+        end
+        $display("first requests after the sweep taken %0d cycles after reset",
+                 agent_first_hs[0] - release_cycle);
+      end
+    endtask
+
+    // FINAL IMAGE
+    // Every pool line is taken out of every cache by a CleanInvalid round, and memory must then
+    // hold the last write of every byte.
+    task final_check();
+      int checked;
+      traffic_on = 1'b0;
+      wait_all_idle();
+      foreach (versions[line]) phantom(line, AcSnoopCleanInvalid);
+      wait_all_idle();
+      for (int a = 0; a < int'(Agents); a++) begin
+        if (held[a].num() != 0) begin
+          addr_t line;
+          void'(held[a].first(line));
+          fail($sformatf("L1 %0d still holds %0d lines (first %h) after every line was invalidated",
+                         a, held[a].num(), line));
+        end
+      end
+      checked = 0;
+      foreach (model.bytes[a]) begin
+        if (!poisoned_line.exists(a & ~addr_t'(LineBytes - 1))) begin
+          void'(model.check_final(a, byte'(u_ic.mem_read_byte(a[Cfg.pa_bits-1:0]))));
+          checked++;
+        end
+      end
+      foreach (versions[line]) begin
+        if (!poisoned_line.exists(line) && mem_line(line) != latest(line)) begin
+          fail($sformatf("final memory of line %h is %s, latest version %s", line,
+                         line_hex(mem_line(line)), line_hex(latest(line))));
+        end
+      end
+      $display("FINAL IMAGE %0d bytes compared with the model", checked);
+    endtask
+
+    task finish_test();
+      int ic_problems;
+      ic_problems = u_ic.final_check();
+      if (ic_problems != 0) fail($sformatf("interconnect and checker reported %0d problems",
+                                           ic_problems));
+      model.report();
+      $display("CHECKS inclusion %0d, snoop data %0d, memory after snoop rounds %0d",
+               inclusion_checks, snoop_data_checks, phantom_checks);
+      for (int a = 0; a < int'(Agents); a++) begin
+        $display("L1 %0d: %0d loads, %0d stores, %0d grants, %0d puts, %0d probes", a,
+                 agent_loads[a], agent_stores[a], agent_grants[a], agent_puts[a],
+                 agent_probes[a]);
+      end
+      if (errors == 0) begin
+        $display("PASS %s build %0d l2s %0d seed %0d (%0d cycles)", test_name, Build, NumL2s,
+                 seed, cycle);
+      end else begin
+        $display("FAIL %s build %0d l2s %0d seed %0d: %0d errors", test_name, Build, NumL2s,
+                 seed, errors);
+      end
+      $finish;
+    endtask
+
+    // RANDOM TRAFFIC
+    function addr_t random_addr(int size);
+      addr_t line;
+      line = pool[$urandom_range(pool.size() - 1)];
+      return line + addr_t'(($urandom_range(LineBytes - 1) >> size) << size);
+    endfunction
+
+    function void random_job(int a);
+      int pick;
+      int size;
+      size = $urandom_range(3);
+      pick = $urandom_range(99);
+      if (!full_mix) pick = pick % 85;
+      if (pick < 45) void'(job(a, J_LOAD, random_addr(size), size));
+      else if (pick < 80) void'(job(a, J_STORE, random_addr(size), size));
+      else if (pick < 85) void'(job(a, J_PUT, random_addr(0)));
+      else if (pick < 88) void'(job(a, J_CLEAN, random_addr(0)));
+      else if (pick < 91) void'(job(a, J_FLUSH, random_addr(0)));
+      else if (pick < 92) void'(job(a, J_INVAL, random_addr(0)));
+      else if (pick < 94) void'(job(a, J_ZERO, random_addr(0)));
+      else begin
+        addr_t nc;
+        nc = nc_pool[a][$urandom_range(nc_pool[a].size() - 1)];
+        nc += addr_t'(($urandom_range(LineBytes - 1) >> size) << size);
+        void'(job(a, (pick < 97) ? J_UC_LOAD : J_UC_STORE, nc, size));
+      end
+    endfunction
+
+    task random_agent(int a, int n);
+      for (int k = 0; k < n && traffic_on; k++) begin
+        while (agent_jobs[a].size() >= (saturate ? 8 : 4) && traffic_on) @(posedge clk);
+        if (!traffic_on) break;
+        random_job(a);
+        if (!saturate && $urandom_range(4) == 0) cycles($urandom_range(8));
+      end
+    endtask
+
+    task random_snoops();
+      while (traffic_on) begin
+        cycles($urandom_range(snoop_gap, snoop_gap / 4));
+        if (!traffic_on) break;
+        phantom(pool[$urandom_range(pool.size() - 1)], SnoopKinds[$urandom_range(7)]);
+      end
+    endtask
+
+    task random_phase(int n);
+      traffic_on = 1'b1;
+      fork
+        begin
+          if (snoop_gap > 0) random_snoops();
+          else wait (!traffic_on);
+        end
+        begin
+          for (int a = 0; a < int'(Agents); a++) begin
+            automatic int aa = a;
+            fork
+              random_agent(aa, n);
+            join_none
+          end
+          wait fork;
+        end
+      join_any
+      traffic_on = 1'b0;
+      wait fork;
+    endtask
+
+    // Reset in mid-traffic: everything in flight is dropped, memory keeps what reached it,
+    // and a request waits at every inner port for the first ready cycle
+    task reset_in_traffic(int at);
+      cycles(at);
+      $display("reset in mid-traffic at cycle %0d", cycle);
+      traffic_on = 1'b0;
+      @(negedge clk);
+      assert_reset();
+      cycles(3);
+      for (int a = 0; a < int'(Agents); a++) agent_jobs[a].delete();
+      cycles(2);
+      rebuild_model();
+      for (int a = 0; a < int'(Agents); a++) void'(job(a, J_LOAD, random_addr(3), 3));
+      release_reset();
+      wait_ready(1'b1);
+    endtask
+
+    task t_random();
+      if (reset_at > 0) begin
+        fork
+          random_phase(ops);
+        join_none
+        reset_in_traffic(reset_at);
+        wait fork;
+      end
+      random_phase(ops);
+      final_check();
+    endtask
+
+    `include "dz_l2tb_directed.svh"
+
+    task run_test(string name);
+      case (name)
+        "random":     t_random();
+        "hit":        t_hit_latency();
+        "snoop_idle": t_snoop_idle();
+        "snoop_busy": t_snoop_busy();
+        "r5":         t_r5_victim_dirty();
+        "r7":         t_r7_put_behind_get();
+        "r10":        t_r10_snoop_probe();
+        "s2":         t_s2_grant_after_probe();
+        "s5":         t_s5_put_before_answer();
+        "s6":         t_s6_poison();
+        "cbo":        t_cbo();
+        "uncached":   t_uncached();
+        default: begin
+          fail($sformatf("unknown test %s", name));
+        end
+      endcase
+    endtask
+
+  endclass
+
+  dz_l2tb_program prog;
+
+  // What the interconnect holds, for a hang report
+  function automatic void ic_dump();
+    foreach (u_ic.coh_wait[i]) begin
+      $display("  coherent read waiting: master %0d kind %0d line %h", u_ic.coh_wait[i].master,
+               u_ic.coh_wait[i].kind, u_ic.coh_wait[i].line);
+    end
+    for (int m = 0; m < int'(NumL2s); m++) begin
+      foreach (u_ic.rd_list[m][i]) begin
+        $display("  L2 %0d read: kind %0d line %h id %0d resolved %0b snoops open %0d", m,
+                 u_ic.rd_list[m][i].kind, u_ic.rd_list[m][i].line, u_ic.rd_list[m][i].id,
+                 u_ic.rd_list[m][i].resolved, u_ic.rd_list[m][i].snoops_open);
+      end
+      foreach (u_ic.rack_q[m][i]) $display("  L2 %0d read waits for RACK: line %h", m,
+                                          u_ic.rack_q[m][i].line);
+      foreach (u_ic.wr_list[m][i]) begin
+        $display("  L2 %0d write: kind %0d addr %h done %0b", m, u_ic.wr_list[m][i].kind,
+                 u_ic.wr_list[m][i].addr, u_ic.wr_list[m][i].done);
+      end
+      foreach (u_ic.ac_q[m][i]) $display("  L2 %0d snoop queued: %b line %h", m,
+                                        u_ic.ac_q[m][i].snoop, u_ic.ac_q[m][i].addr);
+      if (u_ic.ac_cur[m] != null) $display("  L2 %0d snoop on AC: %b line %h", m,
+                                          u_ic.ac_cur[m].snoop, u_ic.ac_cur[m].addr);
+      foreach (u_ic.cr_wait[m][i]) begin
+        $display("  L2 %0d snoop without CR: %b line %h since %0d", m, u_ic.cr_wait[m][i].snoop,
+                 u_ic.cr_wait[m][i].addr, u_ic.cr_wait[m][i].ac_cycle);
+      end
+      foreach (u_ic.cd_wait[m][i]) $display("  L2 %0d snoop without CD: %b line %h", m,
+                                           u_ic.cd_wait[m][i].snoop, u_ic.cd_wait[m][i].addr);
+    end
+  endfunction
+
+  // WATCHDOG
+  // No grant, load, store or Put for HangCycles while an L1 has work is a hang
+  always @(posedge clk) begin
+    longint sum;
+    bit busy;
+    sum = 0;
+    busy = 1'b0;
+    for (int a = 0; a < int'(Agents); a++) begin
+      sum += agent_grants[a] + agent_loads[a] + agent_stores[a] + agent_puts[a] + agent_probes[a];
+      busy |= !agent_idle[a];
+    end
+    if (sum != progress_seen || !busy || !rst_n) begin
+      progress_seen = sum;
+      progress_cycle = longint'(cycle);
+    end else if (longint'(cycle) - progress_cycle > HangCycles) begin
+      fail($sformatf("hang: no progress for %0d cycles", HangCycles));
+      $display("  interconnect idle %0b", u_ic.idle());
+      ic_dump();
+      dump_request = 1'b1;
+      @(negedge clk);
+      prog.finish_test();
+    end
+  end
+
+  initial begin
+    int limit;
+    limit = 2000000;
+    void'($value$plusargs("max_cycles=%d", limit));
+    repeat (limit) @(posedge clk);
+    fail($sformatf("test ran past %0d cycles", limit));
+    prog.finish_test();
+  end
+
+  // MAIN
+  initial begin
+    $assertoff;
+    rst_n = 1'b1;
+    #1;
+    rst_n = 1'b0;
+    for (int k = 0; k < int'(NumL2s); k++) apb_req[k] = '0;
+    test_name = "random";
+    seed = 1;
+    ops = 300;
+    reset_at = 0;
+    snoop_gap = 60;
+    void'($value$plusargs("test=%s", test_name));
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("ops=%d", ops));
+    void'($value$plusargs("reset_at=%d", reset_at));
+    void'($value$plusargs("snoop_gap=%d", snoop_gap));
+    full_mix = $test$plusargs("full_mix");
+    if (!$value$plusargs("verbose=%d", verbose)) verbose = $test$plusargs("verbose");
+    void'($urandom(seed));
+    u_ic.set_seed(longint'(seed));
+    u_ic.set_device_region(DevBase[Cfg.pa_bits-1:0], 64'h1_0000);
+    line_bytes   = LineBytes;
+    ace_beats    = dz_beats(Cfg);
+    ace_bus_bits = Cfg.ace_data_bits;
+    num_l2s      = NumL2s;
+    ports_per_l2 = Ports;
+    model = new(8, LineBytes);
+    for (int c = 0; c < MaxCores; c++) ports[c] = new();
+    for (int a = 0; a < int'(MaxAgents); a++) begin
+      agent_defaults(a);
+      agent_first_ready[a] = -1;
+      agent_first_hs[a] = -1;
+    end
+    stats_clear();
+    prog = new();
+    $display("TEST %s build %0d l2s %0d l1s %0d seed %0d", test_name, Build, NumL2s, Agents,
+             seed);
+    prog.make_pool();
+    prog.cycles(4);
+    prog.release_reset();
+    prog.wait_ready(1'b0);
+    prog.run_test(test_name);
+    prog.finish_test();
+  end

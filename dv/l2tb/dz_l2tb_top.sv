@@ -1,0 +1,192 @@
+// L2 top-level testbench: L2 caches with behavioral L1s on their inner ports, on the behavioral ACE interconnect.
+`include "dz_typedef.svh"
+
+module dz_l2tb_top #(
+  parameter int unsigned Build = 1,
+  parameter int unsigned NumL2s = 2
+);
+
+  import dz_pkg::*;
+  import dz_tb_pkg::*;
+  import dz_l2tb_pkg::*;
+
+  localparam dz_cfg_t Cfg = dz_build_cfg(Build);
+
+  `DZ_TYPEDEF_ALL(tb, Cfg)
+
+  localparam int unsigned Ports  = Cfg.inner_ports;
+  localparam int unsigned Agents = NumL2s * Ports;
+
+  if (Cfg.variant != DZ_VARIANT_L2) begin : gen_build_wrong
+    $error("dz_l2tb_top: build %0d is not an L2 build", Build);
+  end
+  if (NumL2s < 1 || NumL2s > MaxL2s || Agents > MaxAgents) begin : gen_count_wrong
+    $error("dz_l2tb_top: %0d L2s with %0d L1s each is more than the testbench holds", NumL2s,
+           Ports);
+  end
+
+  // CLOCK AND RESET
+  logic clk;
+  logic rst_n;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  always @(negedge clk) begin
+    cycle <= cycle + 1;
+  end
+
+  // PORTS
+  tb_inner_req_t [Ports-1:0] inner_req[NumL2s];
+  tb_inner_rsp_t [Ports-1:0] inner_rsp[NumL2s];
+  tb_ace_req_t [NumL2s-1:0]  ace_req;
+  tb_ace_rsp_t [NumL2s-1:0]  ace_rsp;
+  tb_apb_req_t               apb_req[NumL2s];
+  tb_apb_rsp_t               apb_rsp[NumL2s];
+  logic                      irq[NumL2s];
+  logic                      tlbm_valid[NumL2s];
+  logic                      tlbm_ready[NumL2s];
+  tb_dvm_msg_t               tlbm_msg[NumL2s];
+  logic                      tlbm_sync_done[NumL2s];
+  bit                        observe = 1'b1;
+
+  for (genvar k = 0; k < NumL2s; k++) begin : gen_l2
+    dz_l2_cache #(
+      .Cfg(Cfg),
+      .inner_req_t(tb_inner_req_t),
+      .inner_rsp_t(tb_inner_rsp_t),
+      .ace_req_t(tb_ace_req_t),
+      .ace_rsp_t(tb_ace_rsp_t),
+      .apb_req_t(tb_apb_req_t),
+      .apb_rsp_t(tb_apb_rsp_t),
+      .dvm_msg_t(tb_dvm_msg_t)
+    ) u_cache (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .inner_req_i     (inner_req[k]),
+      .inner_rsp_o     (inner_rsp[k]),
+      .ace_req_o       (ace_req[k]),
+      .ace_rsp_i       (ace_rsp[k]),
+      .tlbm_valid_o    (tlbm_valid[k]),
+      .tlbm_ready_i    (tlbm_ready[k]),
+      .tlbm_o          (tlbm_msg[k]),
+      .tlbm_sync_done_i(tlbm_sync_done[k]),
+      .apb_req_i       (apb_req[k]),
+      .apb_rsp_o       (apb_rsp[k]),
+      .irq_o           (irq[k])
+    );
+
+    for (genvar p = 0; p < Ports; p++) begin : gen_l1
+      dz_l2tb_l1 #(
+        .Cfg(Cfg),
+        .Agent(k * Ports + p),
+        .inner_req_t(tb_inner_req_t),
+        .inner_rsp_t(tb_inner_rsp_t)
+      ) u_l1 (
+        .clk_i (clk),
+        .rst_ni(rst_n),
+        .req_o (inner_req[k][p]),
+        .rsp_i (inner_rsp[k][p])
+      );
+    end
+
+    // An L1 can hand its L2 poisoned dirty data on the inner port
+    dz_tb_ace_mon #(
+      .Cfg(Cfg),
+      .Index(k),
+      .ace_req_t(tb_ace_req_t),
+      .ace_rsp_t(tb_ace_rsp_t),
+      .SilentPoison(1'b1)
+    ) u_mon (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .ace_req_i(ace_req[k]),
+      .ace_rsp_i(ace_rsp[k])
+    );
+
+    // TLB maintenance sink
+    logic [3:0] sync_delay;
+    always @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        tlbm_ready[k] <= 1'b0;
+        tlbm_sync_done[k] <= 1'b0;
+        sync_delay <= '0;
+      end else begin
+        tlbm_ready[k] <= 1'b1;
+        tlbm_sync_done[k] <= (sync_delay == 4'd1);
+        if (sync_delay != 0) sync_delay <= sync_delay - 4'd1;
+        if (tlbm_valid[k] && tlbm_ready[k] && tlbm_msg[k].first[14:12] == 3'b100) begin
+          sync_delay <= 4'd4;
+        end
+      end
+    end
+
+    // ACE OBSERVER
+    // Handshakes are taken at the rising edge and judged at the falling edge, after the L1
+    // agents have acted on the same edge.
+    tb_ace_req_t req_s;
+    tb_ace_rsp_t rsp_s;
+    logic        live_s;
+
+    always @(posedge clk) begin
+      req_s  <= ace_req[k];
+      rsp_s  <= ace_rsp[k];
+      live_s <= rst_n;
+    end
+
+    always @(negedge clk) begin
+      if (!live_s) begin
+        obs_clear(k);
+      end else if (observe) begin
+        if (req_s.ar_valid && rsp_s.ar_ready) begin
+          obs_ar(k, int'(req_s.ar.id), addr_t'(req_s.ar.addr), req_s.ar.snoop, req_s.ar.domain);
+        end
+        if (rsp_s.r_valid && req_s.r_ready && rsp_s.r.last) begin
+          obs_r_last(k, int'(rsp_s.r.id), rsp_s.r.resp);
+        end
+        if (req_s.aw_valid && rsp_s.aw_ready) begin
+          obs_aw(k, addr_t'(req_s.aw.addr), req_s.aw.snoop, req_s.aw.domain);
+        end
+        if (rsp_s.ac_valid && req_s.ac_ready) begin
+          obs_ac_hs(k, addr_t'(rsp_s.ac.addr), rsp_s.ac.snoop);
+        end
+        if (req_s.cr_valid && rsp_s.cr_ready) obs_cr_hs(k, req_s.cr.resp);
+        if (req_s.cd_valid && rsp_s.cd_ready) obs_cd_beat(k, bus_t'(req_s.cd.data));
+      end
+    end
+  end
+
+  // INTERCONNECT AND MEMORY
+  dz_tb_ace_ic #(
+    .Cfg(Cfg),
+    .NumMasters(NumL2s),
+    .ace_req_t(tb_ace_req_t),
+    .ace_rsp_t(tb_ace_rsp_t)
+  ) u_ic (
+    .clk_i    (clk),
+    .rst_ni   (rst_n),
+    .ace_req_i(ace_req),
+    .ace_rsp_o(ace_rsp)
+  );
+
+  // Memory after a CBO: a version of the line at least as new as the request
+  always @(negedge clk) begin
+    while (mem_checks.size() != 0) begin
+      mem_check_t c;
+      line_t mem_line;
+      c = mem_checks.pop_front();
+      mem_line = line_t'(u_ic.mem_read_line(c.line[Cfg.pa_bits-1:0]));
+      if (version_known(c.line) && !poisoned_line.exists(c.line) &&
+          !version_in_window(c.line, mem_line, c.from, longint'(cycle))) begin
+        fail($sformatf("%s: memory holds %s, not a version since the request (latest %s)",
+                       c.what, line_hex(mem_line), line_hex(latest(c.line))));
+      end
+    end
+  end
+
+  // TEST PROGRAM
+  `include "dz_l2tb_tests.svh"
+
+endmodule

@@ -1,0 +1,67 @@
+#!/usr/bin/env bash
+# Build the L2 testbench once per L2 build and L2 count, then run one test on it.
+# usage: dv/l2tb/run_l2tb.sh BUILD L2S TEST SEED [plusargs...]
+set -euo pipefail
+
+if [ $# -lt 4 ]; then
+  echo "usage: $0 BUILD L2S TEST SEED [plusargs...]" >&2
+  exit 2
+fi
+command -v verilator >/dev/null || { echo "FAIL verilator not on PATH"; exit 127; }
+
+build=$1
+l2s=$2
+test=$3
+seed=$4
+shift 4
+
+root=$(cd "$(dirname "$0")/../.." && pwd)
+obj=$root/build/tests/l2b${build}_n${l2s}
+bin=$obj/Vdz_l2tb_top
+mkdir -p "$obj"
+cd "$root"
+
+args=(--binary --timing --assert -j "${DZ_VERILATOR_JOBS:-2}"
+  --x-assign unique --x-initial unique
+  -Wno-fatal -Wno-lint -Wno-style
+  -Irtl/include -Irtl/prim -Idv/l2tb
+  -GBuild="$build" -GNumL2s="$l2s"
+  -MAKEFLAGS "OPT_FAST=-O0 OPT_GLOBAL=-O0"
+  -Mdir "$obj" --top-module dz_l2tb_top -o Vdz_l2tb_top
+  rtl/lint/verilator.vlt -f rtl/dz_l2_cache.f
+  dv/model/dz_tb_pkg.sv dv/ace/*.sv dv/agents/dz_tb_ace_mon.sv
+  dv/l2tb/dz_l2tb_pkg.sv dv/l2tb/dz_l2tb_l1.sv dv/l2tb/dz_l2tb_top.sv)
+sources=(rtl dv/model dv/ace dv/agents dv/l2tb)
+
+# Parallel runs of one build wait for a single compile
+(
+  flock 9
+  if [ ! -x "$bin" ] || [ ! -f "$obj/stamp" ] ||
+     [ "$(cat "$obj/args" 2>/dev/null)" != "${args[*]}" ] ||
+     [ -n "$(find "${sources[@]}" -newer "$obj/stamp" \
+       \( -name '*.sv' -o -name '*.svh' -o -name '*.f' \) 2>/dev/null | head -1)" ]; then
+    if [ -f "$obj/failed" ] && [ "$(cat "$obj/failed")" = "${args[*]}" ] &&
+       [ -z "$(find "${sources[@]}" -newer "$obj/failed" \
+         \( -name '*.sv' -o -name '*.svh' -o -name '*.f' \) 2>/dev/null | head -1)" ]; then
+      echo "FAIL build of the L2 testbench for build $build with $l2s L2s failed before, see $obj/build.log"
+      exit 1
+    fi
+    echo "building $obj"
+    rm -f "$obj/args" "$obj/stamp"
+    touch "$obj/stamp.next"
+    start=$(date +%s)
+    budget=${DZ_BUILD_MINUTES:-12}
+    timeout --kill-after=30 "${budget}m" verilator "${args[@]}" >"$obj/build.log" 2>&1 || {
+      tail -40 "$obj/build.log"
+      echo "${args[*]}" >"$obj/failed"
+      echo "FAIL build of the L2 testbench for build $build with $l2s L2s (failed or over ${budget} minutes)"
+      exit 1
+    }
+    echo "build took $(( $(date +%s) - start )) s"
+    rm -f "$obj/failed"
+    echo "${args[*]}" >"$obj/args"
+    mv "$obj/stamp.next" "$obj/stamp"
+  fi
+) 9>"$obj/.lock"
+
+exec "$bin" +verilator+rand+reset+2 +verilator+seed+"$seed" +test="$test" +seed="$seed" "$@"

@@ -36,4 +36,4 @@ Not built or not measured
 - Layout: ``make pnr`` has not been run to completion for any block. The L1 default is about 263,000 cells, past the 40,000 at which units are laid out one by one. The MSHR file was routed with no router DRC violations, but its post-route timing was not reported. Units that take type parameters need build wrappers before the flow can take them, and the data array (about 91,000 cells) and store-merge buffer (about 43,000) must be split first.
 - ``dz_pipe_main.sv`` and ``dz_pipe_l2_main.sv`` are over 1,000 lines each and must be split to meet the house limit of about 600 lines of logic.
 - Coverage has not been measured, and mutant row 10 (replay queue) survives its unit test, so it is held out of CI (``doc/mutants.rst``).
-- The rumur models leave out the L2 inner port, so the design-review cases R5, R7 and the second review's case 5 are not model-checked (``doc/protocol_model.rst``).
+- The L2 rumur model has one line, so the design-review case R7 (releases stuck behind acquires of other lines) is not model-checked, and it has no errors, reset, CBOs or uncached accesses (``doc/protocol_model.rst``).

@@ -12,6 +12,9 @@ their RTL is written. There are two models in ``dv/murphi``:
   replay queue, the store-merge buffer, the eviction buffer, the snoop queue
   and the LR reservation, against an abstract environment that returns R
   beats, B responses and snoops.
+* ``dz_l2.m`` is a message model of the L2 and its inner port. One L2 with
+  two L1s and its directory serves the L1s' acquires and releases, probes
+  them, evicts the line and answers snoops from a master outside the model.
 
 ``make model`` (which calls ``make -C dv/murphi``) runs each model in two
 configurations, builds it with ``rumur --threads 2``, compiles the
@@ -31,6 +34,7 @@ dz_pipe         ``dz_pipe.m`` as written, two lines in one set of one way,
                 three core requests, one snoop, LR and SC
 dz_pipe_wake    three lines in one set of two ways, four core requests,
                 no snoop and no LR (the free-MSHR wake-up cases)
+dz_l2           ``dz_l2.m`` as written, one L2, two L1s, one outside master
 ==============  ==========================================================
 
 A few ``cover`` statements belong to one configuration only. They are
@@ -159,6 +163,34 @@ The model checks:
   rumur (``--deadlock-detection stuttering``) reports any state in which
   the clock then changes nothing while a request is still open
 
+L2 model
+--------
+
+Each L1 holds the line I, S, E or M (M is dirty against the L2) and has an
+acquire in flight (GetShared, GetUnique or Upgrade), a grant in flight, a
+grant acknowledge owed, a probe in flight and an ordered release channel of
+two entries (PutClean, PutDirty, probe answer with or without data). The L2
+holds the line in one of the five ACE states with a presence bit and a
+Unique bit per L1, one MSHR that serves one acquire at a time, one eviction
+entry that keeps the directory bits of its victim, one snoop with its early
+probes, and one probe slot per L1 that the MSHR, the snoop or the entry can
+own. The master outside the model holds the line I, S or U, clean or dirty,
+issues ReadShared, ReadUnique, CleanInvalid and MakeInvalid, stores and
+evicts. The L2's own ReadShared, ReadUnique or CleanUnique, with the snoop
+of the outside master, is one step.
+
+The model checks:
+
+* at most one Unique holder among the L1s and the outside master, and none
+  beside another holder
+* inclusion: every L1 copy has its presence bit in the L2 line or in the
+  eviction entry, and an L1 copy in E or M has its Unique bit
+* at most one owner of dirty data on ACE, and dirty data from an L1 is
+  never dropped
+* every valid copy holds the latest value, and memory holds it whenever
+  nothing owns it dirty
+* deadlock freedom, as in the message model
+
 Results
 -------
 
@@ -175,13 +207,15 @@ dz_msg          1,968,102    6,591,726     145 s to 168 s  pass
 dz_msg_extra    769,632      2,518,143     33 s to 46 s    pass
 dz_pipe         746,507      4,856,285     84 s to 184 s   pass
 dz_pipe_wake    396,732      5,044,131     77 s to 170 s   pass
+dz_l2           597,260      2,025,266     23 s to 41 s    pass
 ==============  ===========  ============  ==============  ======
 
 The two message configurations were run again on their own, twice each,
 after the model took the specification's snoop table and the reset rule,
 with the machine at a load of about 30. The five message variants still
 found their counterexamples. The pipeline rows are from the earlier runs,
-because ``dz_pipe.m`` did not change.
+because ``dz_pipe.m`` did not change. ``dz_l2`` and its six variants were
+run on their own, with every cover hit.
 
 Every ``cover`` was hit in every configuration. Each of the eleven variants
 found its counterexample, within 260,000 states and 2 minutes (the state
@@ -208,6 +242,12 @@ FIX_AWVALID_COMMIT        dz_msg_extra    R3, WriteClean committed under a snoop
 FIX_WRITECLEAN_DIRTY      dz_msg_extra    R4, two owners of dirty data
 FIX_MAKEUNIQUE_SHARED     dz_msg_extra    R6, Unique beside Shared
 FIX_POISON_KEEP           dz_msg_extra    second review case 3, poison lost
+FIX_VICTIM_DIR            dz_l2           R5, AW before the probe, L1 copy untracked
+FIX_VICTIM_SNOOP          dz_l2           R5, snoop answered from the victim early
+FIX_PUT_FIRST             dz_l2           second review case 5, Put after its answer
+FIX_REPROBE               dz_l2           second review case 2, grant after early probe
+FIX_RELEASE_FIRST         dz_l2           acquire served before its own Put
+FIX_GRANT_AFTER_ANSWER    dz_l2           grant made under an unanswered probe
 ========================  ==============  ======================================
 
 The message variants run on the two-cache configuration because every one
@@ -250,10 +290,11 @@ What the models leave out
   the state space, so the three-cache configuration leaves it out. The
   pipeline model has no reset, because a reset of the cache returns every
   table to its start state at once, and it has no init sweep.
-* The L2 inner port is not modelled, so R5, R7 and the second review's
-  case 5 (a Put sent ahead of the probe acknowledgement on the ordered
-  release channel, and an acknowledgement without data being final) are
-  not checked by rumur.
+* The L2 model has one line, so R7 (Puts stuck behind Gets of other lines)
+  cannot occur in it. It has the fix in its structure only: releases travel
+  on their own channel, which the L2 always drains. The L2's own reads are
+  one step, so a CleanUnique never loses its copy. It has no errors, no
+  poison, no reset and no CBOs or uncached accesses from the L1s.
 * The snoop bound (18 cycles) and the retire bound (4 cycles) are checked at
   the model's sizes (6-cycle LR window, B two cycles after AW). They are
   not the 8 and 32 cycle snoop targets of the requirements.
@@ -291,6 +332,23 @@ Message level:
   ReadClean snoops leave it poisoned in place, so poisoned data never
   reaches memory through a snoop.
 
+Inner port:
+
+* A victim keeps the directory bits of its line. Its L1s are probed, and
+  its AW waits for their answers, whose dirty data it takes.
+* A snoop that hits a victim before its AW waits for the victim's probe
+  answers and answers with the merged data.
+* An L1 sends a pending Put ahead of its probe answer, and an answer
+  without data is final.
+* A snoop probes again every L1 granted the line since its early probe,
+  once that grant is acknowledged.
+* An L1's acquire is served only after every release of that L1 that came
+  before it. Otherwise a PutClean taken after the grant of the L1's new
+  request clears the presence bit of a line the L1 holds.
+* The L2 grants a line to an L1 only when no probe of that L1 is waiting
+  for its answer. Otherwise an answer without data, sent for the copy the
+  L1 had evicted, arrives after the new grant and clears its presence bit.
+
 Pipeline:
 
 * A fill install is exempt from the same-set interlock. It writes only its
@@ -321,7 +379,7 @@ Pipeline:
 Counterexamples
 ---------------
 
-Three counterexamples came up while the models were written, before any
+Five counterexamples came up while the models were written, before any
 fix switch was turned off. Each led to one of the decisions above.
 
 * Snoop data written back late. Cache A holds X UD. Cache B issues
@@ -337,6 +395,15 @@ fix switch was turned off. Each led to one of the decisions above.
   ReadUnique whose data comes from a poisoned line (PassDirty with an
   error). The line is installed poisoned and the store could neither drain
   nor leave. It is now dropped with a bus error.
+* Put overtaken by a new acquire (L2 model). L1-A evicts X with PutClean
+  and asks for X again with GetShared. The L2 grants X before it takes the
+  PutClean from its release buffer, and the PutClean then clears A's
+  presence bit while A holds X. A later eviction of X by the L2 does not
+  probe A. Releases of an L1 now go before its later acquires.
+* Late probe answer after a new grant (L2 model). A snoop's early probe
+  reaches L1-A just after A evicted X. A answers without data and asks for
+  X again, the L2 grants X to A, and then takes the answer, which clears
+  A's presence bit. The L2 now grants only with no probe of that L1 open.
 
 With a fix switch turned off, rumur finds these counterexamples (the
 traces are in ``build/murphi/<config>.<switch>.log``):

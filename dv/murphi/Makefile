@@ -14,12 +14,13 @@ PIPE_WAKE_EDIT := s/^  NUM_LINES: 2; /  NUM_LINES: 3; /; s/^  NUM_WAYS: 1;/  NUM
   s/^  Line: scalarset(NUM_LINES);/  Line: 0..NUM_LINES-1;/; s/^  CORE_BUDGET: 3; /  CORE_BUDGET: 4; /; \
   s/^  SNOOP_BUDGET: 1;/  SNOOP_BUDGET: 0;/; s/^  ENABLE_LR: true;/  ENABLE_LR: false;/
 
-CONFIGS := dz_msg dz_msg_extra dz_pipe dz_pipe_wake
+CONFIGS := dz_msg dz_msg_extra dz_pipe dz_pipe_wake dz_l2
 
 dz_msg_FLAGS := --deadlock-detection stuck
 dz_msg_extra_FLAGS := --deadlock-detection stuck
 dz_pipe_FLAGS := --deadlock-detection stuttering
 dz_pipe_wake_FLAGS := --deadlock-detection stuttering
+dz_l2_FLAGS := --deadlock-detection stuck
 
 # VARIANTS
 # config:switch:expected error. Each variant turns one fix off, and rumur
@@ -35,7 +36,13 @@ VARIANTS := \
   dz_pipe:FIX_LR_WINDOW:snoop.not.answered.within.the.bound \
   dz_pipe:FIX_LOAD_REGISTER:deadlock \
   dz_pipe_wake:FIX_WAKE_PASS:deadlock \
-  dz_pipe_wake:FIX_LATE_FREE_WAKE:deadlock
+  dz_pipe_wake:FIX_LATE_FREE_WAKE:deadlock \
+  dz_l2:FIX_VICTIM_DIR:every.L1.copy.is.tracked.by.the.L2 \
+  dz_l2:FIX_VICTIM_SNOOP:at.most.one.Unique.holder \
+  dz_l2:FIX_PUT_FIRST:Put.from.an.L1.the.directory.shows.absent \
+  dz_l2:FIX_REPROBE:at.most.one.Unique.holder \
+  dz_l2:FIX_RELEASE_FIRST:every.L1.copy.is.tracked.by.the.L2\|every.valid.copy.holds.the.latest.value \
+  dz_l2:FIX_GRANT_AFTER_ANSWER:every.L1.copy.is.tracked.by.the.L2
 
 field = $(word $(2),$(subst :, ,$(1)))
 VARIANT_TARGETS := $(foreach v,$(VARIANTS),$(MURPHI_BUILD)/$(call field,$(v),1).$(call field,$(v),2).found)
@@ -56,6 +63,9 @@ $(MURPHI_BUILD)/dz_msg.m: dz_msg.m | $(MURPHI_BUILD)
 $(MURPHI_BUILD)/dz_msg_extra.m: dz_msg.m | $(MURPHI_BUILD)
 	sed '$(MSG_EXTRA_EDIT)' $< > $@
 	@grep -q '^  ENABLE_EXTRA: true;' $@
+
+$(MURPHI_BUILD)/dz_l2.m: dz_l2.m | $(MURPHI_BUILD)
+	cp $< $@
 
 $(MURPHI_BUILD)/dz_pipe.m: dz_pipe.m | $(MURPHI_BUILD)
 	cp $< $@

@@ -34,6 +34,6 @@ Not built or not measured
 - ECC at the top level: no test injects array errors through the ports, so correction, poisoned lines (design review R8 and S3) and the scrubber are tested only in the array unit tests.
 - Timing: after synthesis the L1 default build meets 2.5 ns by only 38 ps at the slow corner, without wires, on the path from the main tag RAM through the stage-2 decision into the bank write-queue drain (``make synth``, ``doc/timing.rst``). That path is expected to fail after placement and should be pipelined in the RTL.
 - Layout: ``make pnr`` has not been run to completion for any block. The L1 default is about 263,000 cells, past the 40,000 at which units are laid out one by one. The MSHR file was routed with no router DRC violations, but its post-route timing was not reported. Units that take type parameters need build wrappers before the flow can take them, and the data array (about 91,000 cells) and store-merge buffer (about 43,000) must be split first.
-- ``dz_pipe_main.sv`` and ``dz_pipe_l2_main.sv`` are over 1,000 lines each and must be split to meet the house limit of about 600 lines of logic.
+- ``dz_pipe_l2_main.sv`` is over 1,000 lines and must be split to meet the house limit of about 600 lines of logic.
 - Coverage has not been measured, and mutant row 10 (replay queue) survives its unit test, so it is held out of CI (``doc/mutants.rst``).
 - The rumur models use a snoop table that differs from the specification's in three legal choices (``doc/protocol_model.rst``), and they leave out the L2 cases R5, R7 and S5, and reset.

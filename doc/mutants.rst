@@ -182,6 +182,6 @@ The first run left two survivors. Each got a stronger test, and neither was waiv
 Rows not yet in CI
 ==================
 
-Eight rows are held out of CI. Row 10, in the ``pipe`` replay queue, survives because ``tb_pipe_replay`` does not check the error flag of a load woken by a failed fill, and it joins CI when that check is added. Rows 5, 25 and 30, in the ``smb`` and ``amo`` units, joined CI once those units' tests passed. Rows 6, 11, 15, 17, 19, 20 and 27 are in ``dz_pipe_main``, ``dz_pipe_l2_main``, ``dz_amo_unit`` and ``dz_maint_engine``, which no unit test instantiates, so they wait for tests at the top level. Each row joins CI in the change where its unit's own tests first pass.
+Eight rows are held out of CI. Row 10, in the ``pipe`` replay queue, survives because ``tb_pipe_replay`` does not check the error flag of a load woken by a failed fill, and it joins CI when that check is added. Rows 5, 25 and 30, in the ``smb`` and ``amo`` units, joined CI once those units' tests passed. Rows 6, 11, 15, 17, 19, 20 and 27 are in ``dz_pipe_main_decide``, ``dz_pipe_l2_main``, ``dz_amo_unit`` and ``dz_maint_engine``, which no unit test instantiates, so they wait for tests at the top level. Each row joins CI in the change where its unit's own tests first pass.
 
 Rows 5, 10, 25 and 30 were also run once by hand with ``--ids``. Rows 5, 25 and 30 were killed. Row 10 survived because ``tb_pipe_replay`` does not check the error flag of a load that a failed fill wakes, and it needs a check there before it joins CI.

@@ -33,6 +33,9 @@ rtl/pipe/dz_pipe_core_if.sv
 rtl/pipe/dz_pipe_load.sv
 rtl/pipe/dz_pipe_replay.sv
 rtl/pipe/dz_pipe_snoop_resp.sv
+rtl/pipe/dz_pipe_main_arb.sv
+rtl/pipe/dz_pipe_main_decide.sv
+rtl/pipe/dz_pipe_main_commit.sv
 rtl/pipe/dz_pipe_main.sv
 rtl/smb/dz_smb_buffer.sv
 rtl/amo/dz_amo_alu.sv

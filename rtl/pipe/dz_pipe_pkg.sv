@@ -42,4 +42,26 @@ package dz_pipe_pkg;
     DZ_AT_SC  = 2'd2
   } dz_at_kind_e;
 
+  // MAIN PIPE ENTRY INDEX
+  // Wide enough for an MSHR, eviction entry, snoop slot, replay entry or store-merge entry
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic int unsigned dz_main_idx_bits(dz_pkg::dz_cfg_t cfg);
+    /* verilator lint_on UNUSEDSIGNAL */
+    int unsigned bits;
+    bits = dz_pkg::dz_log2(cfg.mshrs);
+    if (dz_pkg::dz_log2(cfg.evict_entries) > bits) begin
+      bits = dz_pkg::dz_log2(cfg.evict_entries);
+    end
+    if (dz_pkg::dz_log2(cfg.snoop_entries) > bits) begin
+      bits = dz_pkg::dz_log2(cfg.snoop_entries);
+    end
+    if (dz_pkg::dz_log2(cfg.replay_entries) > bits) begin
+      bits = dz_pkg::dz_log2(cfg.replay_entries);
+    end
+    if (dz_pkg::dz_log2(cfg.smb_entries) > bits) begin
+      bits = dz_pkg::dz_log2(cfg.smb_entries);
+    end
+    return bits;
+  endfunction
+
 endpackage

@@ -1,0 +1,317 @@
+// Main pipe stage 0: source arbitration, the same-set interlock and the stage registers.
+module dz_pipe_main_arb #(
+    parameter dz_pkg::dz_cfg_t Cfg = dz_pkg::DzL1Default,
+    parameter type op_t = logic,
+    localparam int unsigned WayBits = dz_pkg::dz_way_bits(Cfg),
+    localparam int unsigned SetBits = dz_pkg::dz_index_bits(Cfg),
+    localparam int unsigned LineAddr = dz_pkg::dz_line_addr_bits(Cfg),
+    localparam int unsigned WordBits = Cfg.core_data_bits,
+    localparam int unsigned WordBytes = WordBits / 8,
+    localparam int unsigned BankBits = dz_pkg::dz_bank_bits(Cfg),
+    localparam int unsigned Mshrs = Cfg.mshrs,
+    localparam int unsigned MshrBits = dz_pkg::dz_mshr_bits(Cfg),
+    localparam int unsigned EvictEntries = Cfg.evict_entries,
+    localparam int unsigned EvictBits = dz_pkg::dz_log2(Cfg.evict_entries),
+    localparam int unsigned SlotBits = dz_pkg::dz_log2(Cfg.snoop_entries),
+    localparam int unsigned RqBits = dz_pkg::dz_log2(Cfg.replay_entries),
+    localparam int unsigned SmbBits = dz_pkg::dz_log2(Cfg.smb_entries),
+    localparam int unsigned IdxBits = dz_pipe_pkg::dz_main_idx_bits(Cfg)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    // Fill installs
+    input logic inst_valid_i,
+    output logic inst_ready_o,
+    input logic [MshrBits-1:0] inst_idx_i,
+    input logic [LineAddr-1:0] inst_line_i,
+    input logic [WayBits-1:0] inst_way_i,
+    input dz_pkg::dz_state_e inst_state_i,
+    input logic inst_err_i,
+    output logic wake_any_o,
+    // Snoops
+    input logic snp_valid_i,
+    output logic snp_ready_o,
+    input logic [SlotBits-1:0] snp_slot_i,
+    input logic [LineAddr-1:0] snp_line_i,
+    input logic [3:0] snp_type_i,
+    // Replayed loads
+    input logic rq_valid_i,
+    output logic rq_ready_o,
+    input logic [RqBits-1:0] rq_idx_i,
+    input logic [LineAddr-1:0] rq_line_i,
+    // Store-merge buffer drains
+    input logic drain_valid_i,
+    output logic drain_ready_o,
+    input logic [SmbBits-1:0] drain_idx_i,
+    input logic [LineAddr-1:0] drain_line_i,
+    // Atomics
+    input logic at_valid_i,
+    output logic at_ready_o,
+    input logic at_write_i,
+    input dz_pipe_pkg::dz_at_kind_e at_kind_i,
+    input logic [LineAddr-1:0] at_line_i,
+    input logic [BankBits-1:0] at_bank_i,
+    input logic [WordBits-1:0] at_data_i,
+    input logic [WordBytes-1:0] at_mask_i,
+    // Maintenance
+    input logic mt_valid_i,
+    output logic mt_ready_o,
+    input dz_pipe_pkg::dz_mp_op_e mt_op_i,
+    input logic [LineAddr-1:0] mt_line_i,
+    input logic [WayBits-1:0] mt_way_i,
+    input logic mt_invalidate_i,
+    input dz_pkg::dz_st_op_e mt_cbo_i,
+    // PLRU touches from load hits
+    input logic touch_valid_i,
+    input logic [SetBits-1:0] touch_set_i,
+    input logic [WayBits-1:0] touch_way_i,
+    // WriteClean completions
+    input logic ev_clean_valid_i,
+    input logic [EvictBits-1:0] ev_clean_idx_i,
+    input logic [LineAddr-1:0] ev_clean_line_i,
+    output logic [EvictEntries-1:0] clean_pend_o,
+    output logic [EvictEntries-1:0][LineAddr-1:0] clean_line_o,
+    // Resources checked at issue
+    input logic data_wr_space_i,
+    input dz_mshr_pkg::dz_mshr_op_e [Mshrs-1:0] mshr_ent_op_i,
+    // Stage registers
+    output logic s1_valid_o,
+    output op_t s1_op_o,
+    output logic s2_valid_o,
+    output op_t s2_op_o,
+    output logic s3_valid_o,
+    output op_t s3_op_o,
+    output logic [2:0] pipe_snoop_valid_o,
+    output logic [2:0][LineAddr-1:0] pipe_snoop_line_o,
+    output logic busy_o
+);
+
+  import dz_pkg::*;
+  import dz_pipe_pkg::*;
+  import dz_mshr_pkg::*;
+
+  // STAGE REGISTERS
+  logic               s1_valid_q;
+  logic               s2_valid_q;
+  logic               s3_valid_q;
+  op_t                s1_op_q;
+  op_t                s2_op_q;
+  op_t                s3_op_q;
+  logic [SetBits-1:0] s1_set;
+  logic [SetBits-1:0] s2_set;
+
+  assign s1_set = s1_op_q.line[SetBits-1:0];
+  assign s2_set = s2_op_q.line[SetBits-1:0];
+
+  function automatic logic set_busy(logic [SetBits-1:0] set);
+    return (s1_valid_q && (s1_set == set)) || (s2_valid_q && (s2_set == set));
+  endfunction
+
+  // Touch queue: a touch is only a hint, so a full queue drops it
+  logic               touch_q_valid;
+  logic [SetBits-1:0] touch_q_set;
+  logic [WayBits-1:0] touch_q_way;
+  logic               touch_q_pop;
+
+  typedef struct packed {
+    logic [SetBits-1:0] set;
+    logic [WayBits-1:0] way;
+  } touch_t;
+
+  touch_t touch_out;
+
+  dz_fifo #(
+      .Depth(2),
+      .T    (touch_t)
+  ) u_touch_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (1'b0),
+      .in_valid_i (touch_valid_i),
+      .in_ready_o (),
+      .in_data_i  ('{set: touch_set_i, way: touch_way_i}),
+      .out_valid_o(touch_q_valid),
+      .out_ready_i(touch_q_pop),
+      .out_data_o (touch_out),
+      .count_o    ()
+  );
+
+  assign touch_q_set = touch_out.set;
+  assign touch_q_way = touch_out.way;
+
+  // Lines whose WriteClean completed wait here until their state turns clean. Stores and snoops
+  // to such a line retry meanwhile, so neither sees a dirty state whose data is already in memory.
+  logic [EvictEntries-1:0]               clean_pend_q;
+  logic [EvictEntries-1:0][LineAddr-1:0] clean_line_q;
+  logic [EvictEntries-1:0]               clean_pick;
+  logic [   EvictBits-1:0]               clean_pick_idx;
+  logic                                  clean_any;
+  logic                                  clean_ready;
+
+  dz_find_first #(
+      .N(EvictEntries)
+  ) u_clean_first (
+      .in_i    (clean_pend_q),
+      .onehot_o(clean_pick),
+      .index_o (clean_pick_idx),
+      .valid_o (clean_any)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clean_pend_q <= '0;
+      clean_line_q <= '0;
+    end else begin
+      for (int unsigned entry = 0; entry < EvictEntries; entry++) begin
+        if (clean_ready && clean_pick[entry]) begin
+          clean_pend_q[entry] <= 1'b0;
+        end
+        if (ev_clean_valid_i && (32'(ev_clean_idx_i) == entry)) begin
+          clean_pend_q[entry] <= 1'b1;
+          clean_line_q[entry] <= ev_clean_line_i;
+        end
+      end
+    end
+  end
+
+  logic inst_ok;
+  logic clean_ok;
+  logic snp_ok;
+  logic rq_ok;
+  logic at_ok;
+  logic drain_ok;
+  logic mt_ok;
+  logic touch_ok;
+
+  // Only a MakeUnique install writes data (the zero line)
+  assign inst_ok = inst_valid_i && !set_busy(
+      inst_line_i[SetBits-1:0]
+  ) && (data_wr_space_i || (mshr_ent_op_i[inst_idx_i] != DZ_MSHR_MAKE_UNIQUE));
+  assign clean_ok = clean_any && !set_busy(clean_line_q[clean_pick_idx][SetBits-1:0]);
+  assign snp_ok = snp_valid_i && !set_busy(snp_line_i[SetBits-1:0]);
+  assign rq_ok = rq_valid_i && !set_busy(rq_line_i[SetBits-1:0]);
+  assign at_ok = at_valid_i && !set_busy(at_line_i[SetBits-1:0]) && data_wr_space_i;
+  assign drain_ok = drain_valid_i && !set_busy(drain_line_i[SetBits-1:0]) && data_wr_space_i;
+  assign mt_ok = mt_valid_i && !set_busy(mt_line_i[SetBits-1:0]) && data_wr_space_i;
+  assign touch_ok = touch_q_valid && !set_busy(touch_q_set);
+
+  logic s0_valid;
+  op_t  s0_op;
+
+  always_comb begin
+    inst_ready_o  = 1'b0;
+    snp_ready_o   = 1'b0;
+    rq_ready_o    = 1'b0;
+    at_ready_o    = 1'b0;
+    drain_ready_o = 1'b0;
+    mt_ready_o    = 1'b0;
+    touch_q_pop   = 1'b0;
+    clean_ready   = 1'b0;
+    s0_valid      = 1'b1;
+    s0_op         = '0;
+    s0_op.bank    = at_bank_i;
+    s0_op.wdata   = at_data_i;
+    s0_op.wmask   = at_mask_i;
+    s0_op.at_kind = at_kind_i;
+    if (inst_ok) begin
+      inst_ready_o     = 1'b1;
+      s0_op.op         = DZ_MP_INSTALL;
+      s0_op.line       = inst_line_i;
+      s0_op.way        = inst_way_i;
+      s0_op.idx        = IdxBits'(inst_idx_i);
+      s0_op.inst_state = inst_state_i;
+      s0_op.inst_err   = inst_err_i;
+    end else if (clean_ok) begin
+      clean_ready = 1'b1;
+      s0_op.op    = DZ_MP_CLEAN;
+      s0_op.line  = clean_line_q[clean_pick_idx];
+    end else if (snp_ok) begin
+      snp_ready_o = 1'b1;
+      s0_op.op    = DZ_MP_SNOOP;
+      s0_op.line  = snp_line_i;
+      s0_op.idx   = IdxBits'(snp_slot_i);
+      s0_op.snoop = snp_type_i;
+    end else if (rq_ok) begin
+      rq_ready_o = 1'b1;
+      s0_op.op   = DZ_MP_LOAD;
+      s0_op.line = rq_line_i;
+      s0_op.idx  = IdxBits'(rq_idx_i);
+    end else if (at_ok) begin
+      at_ready_o     = 1'b1;
+      s0_op.op       = at_write_i ? DZ_MP_AMO_WR : DZ_MP_AMO_RD;
+      s0_op.line     = at_line_i;
+      s0_op.at_write = at_write_i;
+    end else if (drain_ok) begin
+      drain_ready_o = 1'b1;
+      s0_op.op      = DZ_MP_DRAIN;
+      s0_op.line    = drain_line_i;
+      s0_op.idx     = IdxBits'(drain_idx_i);
+    end else if (mt_ok) begin
+      mt_ready_o       = 1'b1;
+      s0_op.op         = mt_op_i;
+      s0_op.line       = mt_line_i;
+      s0_op.way        = mt_way_i;
+      s0_op.invalidate = mt_invalidate_i;
+      s0_op.cbo        = mt_cbo_i;
+    end else if (touch_ok) begin
+      touch_q_pop = 1'b1;
+      s0_op.op    = DZ_MP_TOUCH;
+      s0_op.line  = LineAddr'(touch_q_set);
+      s0_op.way   = touch_q_way;
+    end else begin
+      s0_valid = 1'b0;
+    end
+  end
+
+  assign wake_any_o = inst_ready_o;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q <= 1'b0;
+      s2_valid_q <= 1'b0;
+      s3_valid_q <= 1'b0;
+      s1_op_q    <= '0;
+      s2_op_q    <= '0;
+      s3_op_q    <= '0;
+    end else begin
+      s1_valid_q <= s0_valid;
+      s2_valid_q <= s1_valid_q;
+      s3_valid_q <= s2_valid_q;
+      if (s0_valid) begin
+        s1_op_q <= s0_op;
+      end
+      if (s1_valid_q) begin
+        s2_op_q <= s1_op_q;
+      end
+      if (s2_valid_q) begin
+        s3_op_q <= s2_op_q;
+      end
+    end
+  end
+
+  assign s1_valid_o = s1_valid_q;
+  assign s1_op_o = s1_op_q;
+  assign s2_valid_o = s2_valid_q;
+  assign s2_op_o = s2_op_q;
+  assign s3_valid_o = s3_valid_q;
+  assign s3_op_o = s3_op_q;
+  assign clean_pend_o = clean_pend_q;
+  assign clean_line_o = clean_line_q;
+
+  // Snoops in stages 1 to 3 hold eviction entries back from AWVALID
+  assign pipe_snoop_valid_o = {
+    s3_valid_q && (s3_op_q.op == DZ_MP_SNOOP),
+    s2_valid_q && (s2_op_q.op == DZ_MP_SNOOP),
+    s1_valid_q && (s1_op_q.op == DZ_MP_SNOOP)
+  };
+  assign pipe_snoop_line_o = {s3_op_q.line, s2_op_q.line, s1_op_q.line};
+
+  assign busy_o = s1_valid_q || s2_valid_q || s3_valid_q;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   s1_valid_q && s2_valid_q |-> s1_set != s2_set)
+  else $error("dz_pipe_main_arb: two operations on one set in stages 1 and 2");
+`endif
+
+endmodule

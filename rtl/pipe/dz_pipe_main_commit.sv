@@ -1,0 +1,354 @@
+// Main pipe stage 3: tag, PLRU and data writes, MSHR and eviction commands, and responses.
+module dz_pipe_main_commit #(
+    parameter dz_pkg::dz_cfg_t Cfg = dz_pkg::DzL1Default,
+    parameter type op_t = logic,
+    parameter type decision_t = logic,
+    localparam int unsigned Ways = Cfg.ways,
+    localparam int unsigned WayBits = dz_pkg::dz_way_bits(Cfg),
+    localparam int unsigned TreeBits = (1 << WayBits) - 1,
+    localparam int unsigned SetBits = dz_pkg::dz_index_bits(Cfg),
+    localparam int unsigned TagBits = dz_pkg::dz_tag_bits(Cfg),
+    localparam int unsigned LineAddr = dz_pkg::dz_line_addr_bits(Cfg),
+    localparam int unsigned LineBits = dz_pkg::dz_line_bits(Cfg),
+    localparam int unsigned LineBytes = Cfg.line_bytes,
+    localparam int unsigned LineWords = LineBits / 64,
+    localparam int unsigned WordBits = Cfg.core_data_bits,
+    localparam int unsigned WordBytes = WordBits / 8,
+    localparam int unsigned EccWords = WordBits / 64,
+    localparam int unsigned Banks = dz_pkg::dz_banks(Cfg),
+    localparam int unsigned BankBits = dz_pkg::dz_bank_bits(Cfg),
+    localparam int unsigned MshrBits = dz_pkg::dz_mshr_bits(Cfg),
+    localparam int unsigned EvictBits = dz_pkg::dz_log2(Cfg.evict_entries),
+    localparam int unsigned SlotBits = dz_pkg::dz_log2(Cfg.snoop_entries),
+    localparam int unsigned RqBits = dz_pkg::dz_log2(Cfg.replay_entries),
+    localparam int unsigned SmbBits = dz_pkg::dz_log2(Cfg.smb_entries),
+    localparam int unsigned WaitBits = dz_pkg::dz_log2(
+        (Cfg.mshrs > Cfg.evict_entries) ? Cfg.mshrs : Cfg.evict_entries
+    )
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    // Decision of stage 2
+    input logic s2_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input op_t s2_op_i,  // operation kind only
+    /* verilator lint_on UNUSEDSIGNAL */
+    input decision_t s2_dec_i,
+    input logic [EvictBits-1:0] s2_ev_idx_i,
+    input logic [LineBits-1:0] smb_rd_data_i,
+    input logic [LineBytes-1:0] smb_rd_mask_i,
+    // Operation in stage 3; the rest of the record is left for synthesis to trim
+    input logic s3_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input op_t s3_op_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // Stage-3 writes and resource changes seen by stage 2
+    output logic s3_tag_wr_o,
+    output logic [SetBits-1:0] s3_set_o,
+    output logic [Ways-1:0] s3_tag_mask_o,
+    output logic [TagBits-1:0] s3_tag_value_o,
+    output dz_pkg::dz_state_e s3_tag_state_o,
+    output logic s3_plru_wr_o,
+    output logic [TreeBits-1:0] s3_plru_bits_o,
+    output logic s3_mshr_alloc_o,
+    output logic s3_mshr_release_o,
+    output logic s3_ev_alloc_o,
+    // Tag and PLRU writes
+    output logic tag_wr_en_o,
+    output logic [SetBits-1:0] tag_wr_set_o,
+    output logic [Ways-1:0] tag_wr_way_mask_o,
+    output logic [TagBits-1:0] tag_wr_tag_o,
+    output dz_pkg::dz_state_e tag_wr_state_o,
+    output logic plru_wr_en_o,
+    output logic [SetBits-1:0] plru_wr_set_o,
+    output logic [TreeBits-1:0] plru_wr_bits_o,
+    // Data array
+    input logic [Banks-1:0][WordBits-1:0] data_rd_data_i,
+    input logic [Banks-1:0][EccWords-1:0] data_rd_poison_i,
+    output logic data_wr_valid_o,
+    output logic [SetBits-1:0] data_wr_set_o,
+    output logic [WayBits-1:0] data_wr_way_o,
+    output logic [Banks-1:0] data_wr_bank_mask_o,
+    output logic [Banks-1:0][WordBits-1:0] data_wr_data_o,
+    output logic [Banks-1:0][EccWords-1:0] data_wr_poison_o,
+    input logic data_wr_space_i,
+    // MSHR file
+    input logic mshr_free_valid_i,
+    input logic [MshrBits-1:0] mshr_free_idx_i,
+    output logic mshr_cmd_valid_o,
+    output dz_mshr_pkg::dz_mshr_cmd_e mshr_cmd_op_o,
+    output logic [MshrBits-1:0] mshr_cmd_idx_o,
+    output logic [LineAddr-1:0] mshr_cmd_line_o,
+    output logic [WayBits-1:0] mshr_cmd_way_o,
+    output dz_mshr_pkg::dz_mshr_op_e mshr_cmd_req_op_o,
+    output logic mshr_cmd_store_o,
+    output logic mshr_done_valid_o,
+    output logic [MshrBits-1:0] mshr_done_idx_o,
+    output logic mshr_done_err_o,
+    output logic [LineAddr-1:0] mshr_done_line_o,
+    // Eviction buffer
+    output logic ev_alloc_valid_o,
+    output logic [LineAddr-1:0] ev_alloc_line_o,
+    output dz_pkg::dz_state_e ev_alloc_state_o,
+    output dz_evict_pkg::dz_evict_op_e ev_alloc_op_o,
+    output logic [LineBits-1:0] ev_alloc_data_o,
+    output logic [LineWords-1:0] ev_alloc_poison_o,
+    output logic ev_alloc_keep_o,
+    output logic ev_snp_valid_o,
+    output logic [EvictBits-1:0] ev_snp_idx_o,
+    output dz_evict_pkg::dz_evict_snp_e ev_snp_cmd_o,
+    input logic [LineBits-1:0] ev_snp_data_i,
+    input logic [EvictBits-1:0] ev_alloc_idx_i,
+    input logic evict_notify_i,
+    // ACE master RACK
+    output logic rack_push_o,
+    output logic [LineAddr-1:0] rack_line_o,
+    // Snoop response
+    output logic snp_rsp_valid_o,
+    output logic [SlotBits-1:0] snp_rsp_slot_o,
+    output logic snp_rsp_retry_o,
+    output logic [4:0] snp_rsp_cr_o,
+    output logic [LineBits-1:0] snp_rsp_data_o,
+    // Replayed load result
+    output logic rq_upd_valid_o,
+    output logic [RqBits-1:0] rq_upd_idx_o,
+    output logic [2:0] rq_upd_cond_o,
+    output logic [WaitBits-1:0] rq_upd_wait_idx_o,
+    output logic rq_upd_main_o,
+    // Store-merge buffer result
+    output logic smb_upd_valid_o,
+    output logic [SmbBits-1:0] smb_upd_idx_o,
+    output dz_pipe_pkg::dz_sr_kind_e smb_upd_kind_o,
+    output logic [MshrBits-1:0] smb_upd_mshr_o,
+    // Atomics result
+    output logic at_rsp_valid_o,
+    output dz_pipe_pkg::dz_sr_kind_e at_rsp_kind_o,
+    output logic [MshrBits-1:0] at_rsp_mshr_o,
+    output logic at_rsp_fail_o,
+    output logic [WordBits-1:0] at_rsp_data_o,
+    output logic at_rsp_poison_o,
+    output logic resv_clear_o,
+    output logic window_held_o,
+    // Maintenance result
+    output logic mt_rsp_valid_o,
+    output logic mt_rsp_bcast_o,
+    output dz_pipe_pkg::dz_sr_kind_e mt_rsp_kind_o,
+    output logic [WaitBits-1:0] mt_rsp_wait_o
+);
+
+  import dz_pkg::*;
+  import dz_pipe_pkg::*;
+  import dz_mshr_pkg::*;
+  import dz_evict_pkg::*;
+
+  // STAGE 3: WRITES AND RESPONSES
+  assign s3_set_o = s3_op_i.line[SetBits-1:0];
+
+  decision_t                 s3_dec_q;
+  logic      [EvictBits-1:0] s3_ev_idx_q;
+  logic      [ LineBits-1:0] s3_smb_data_q;
+  logic      [LineBytes-1:0] s3_smb_mask_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s3_dec_q      <= '0;
+      s3_ev_idx_q   <= '0;
+      s3_smb_data_q <= '0;
+      s3_smb_mask_q <= '0;
+    end else begin
+      s3_dec_q <= s2_valid_i ? s2_dec_i : '0;
+      if (s2_valid_i) begin
+        s3_ev_idx_q <= s2_ev_idx_i;
+      end
+      // The entry is closed while it is in the pipe, so its bytes can be taken in stage 2
+      if (s2_valid_i && (s2_op_i.op == DZ_MP_DRAIN)) begin
+        s3_smb_data_q <= smb_rd_data_i;
+        s3_smb_mask_q <= smb_rd_mask_i;
+      end
+    end
+  end
+
+  assign s3_tag_wr_o = s3_valid_i && s3_dec_q.tag_wr;
+  assign s3_tag_mask_o = s3_dec_q.tag_mask;
+  assign s3_tag_value_o = s3_dec_q.tag_value;
+  assign s3_tag_state_o = s3_dec_q.tag_state;
+  assign s3_plru_wr_o = s3_valid_i && s3_dec_q.plru_wr;
+  assign s3_plru_bits_o = s3_dec_q.plru_bits;
+  assign s3_mshr_alloc_o = s3_valid_i && s3_dec_q.mshr_cmd && (s3_dec_q.mshr_op == DZ_MSHR_CMD_ALLOC);
+  assign s3_mshr_release_o = s3_valid_i && s3_dec_q.mshr_cmd && (s3_dec_q.mshr_op == DZ_MSHR_CMD_FREE);
+  assign s3_ev_alloc_o = s3_valid_i && s3_dec_q.ev_alloc;
+
+  // The MSHR file allocates its registered free index of this cycle, which can differ from the
+  // one seen in stage 2 when another entry was freed in between
+  logic [MshrBits-1:0] s3_mshr_idx;
+  logic [WaitBits-1:0] s3_wait;
+
+  assign s3_mshr_idx = (s3_dec_q.mshr_op == DZ_MSHR_CMD_ALLOC) ? mshr_free_idx_i : s3_dec_q.mshr_idx;
+  assign s3_wait     = (s3_dec_q.mshr_cmd && (s3_dec_q.mshr_op == DZ_MSHR_CMD_ALLOC)) ?
+                       WaitBits'(mshr_free_idx_i) : s3_dec_q.rsp_wait;
+
+  assign tag_wr_en_o = s3_tag_wr_o;
+  assign tag_wr_set_o = s3_set_o;
+  assign tag_wr_way_mask_o = s3_tag_mask_o;
+  assign tag_wr_tag_o = s3_tag_value_o;
+  assign tag_wr_state_o = s3_tag_state_o;
+  assign plru_wr_en_o = s3_plru_wr_o;
+  assign plru_wr_set_o = s3_set_o;
+  assign plru_wr_bits_o = s3_plru_bits_o;
+
+  // Store bytes over the corrected line; a partly written poisoned word stays poisoned
+  logic [ LineBits-1:0] s3_wr_bytes;
+  logic [LineBytes-1:0] s3_wr_mask;
+  logic [ LineBits-1:0] s3_rd_line;
+  logic [LineWords-1:0] s3_rd_poison;
+
+  always_comb begin
+    s3_rd_line   = data_rd_data_i;
+    s3_rd_poison = data_rd_poison_i;
+    if (s3_op_i.op == DZ_MP_DRAIN) begin
+      s3_wr_bytes = s3_smb_data_q;
+      s3_wr_mask  = s3_smb_mask_q;
+    end else if (s3_dec_q.zero) begin
+      s3_wr_bytes = '0;
+      s3_wr_mask  = '1;
+    end else begin
+      s3_wr_bytes = '0;
+      s3_wr_mask  = '0;
+      for (int unsigned bank = 0; bank < Banks; bank++) begin
+        s3_wr_bytes[bank*WordBits+:WordBits] = s3_op_i.wdata;
+        if (BankBits'(bank) == s3_op_i.bank) begin
+          s3_wr_mask[bank*WordBytes+:WordBytes] = s3_op_i.wmask;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    logic [ LineBits-1:0] merged;
+    logic [LineWords-1:0] poison;
+    for (int unsigned byte_index = 0; byte_index < LineBytes; byte_index++) begin
+      merged[byte_index*8+:8] = s3_wr_mask[byte_index] ? s3_wr_bytes[byte_index*8+:8] :
+                                s3_rd_line[byte_index*8+:8];
+    end
+    for (int unsigned word = 0; word < LineWords; word++) begin
+      poison[word] = s3_rd_poison[word] && !(&s3_wr_mask[word*8+:8]);
+    end
+    data_wr_data_o   = merged;
+    data_wr_poison_o = poison;
+  end
+
+  assign data_wr_valid_o = s3_valid_i && s3_dec_q.data_wr;
+  assign data_wr_set_o = s3_set_o;
+  assign data_wr_way_o = s3_dec_q.data_way;
+  assign data_wr_bank_mask_o = s3_dec_q.data_banks;
+
+  // MSHR commands
+  assign mshr_cmd_valid_o = s3_valid_i && s3_dec_q.mshr_cmd;
+  assign mshr_cmd_op_o = s3_dec_q.mshr_op;
+  assign mshr_cmd_idx_o = s3_mshr_idx;
+  assign mshr_cmd_line_o = s3_op_i.line;
+  assign mshr_cmd_way_o = s3_dec_q.mshr_way;
+  assign mshr_cmd_req_op_o = s3_dec_q.mshr_req;
+  assign mshr_cmd_store_o = (s3_op_i.op != DZ_MP_LOAD);
+  assign mshr_done_valid_o = s3_valid_i && s3_dec_q.mshr_done;
+  assign mshr_done_idx_o = s3_dec_q.mshr_idx;
+  assign mshr_done_err_o = s3_op_i.inst_err;
+  assign mshr_done_line_o = s3_op_i.line;
+  assign rack_push_o = s3_valid_i && s3_dec_q.rack;
+  assign rack_line_o = s3_op_i.line;
+
+  // Victim to the eviction buffer; a clean victim is dropped when Evict messages are off
+  assign ev_alloc_valid_o = s3_ev_alloc_o && (dz_state_dirty(s3_dec_q.ev_state) || evict_notify_i);
+  assign ev_alloc_line_o = {s3_dec_q.tag_value, s3_set_o};
+  assign ev_alloc_state_o = s3_dec_q.ev_state;
+  assign ev_alloc_op_o = s3_dec_q.ev_keep ? DZ_EVICT_WRITE_CLEAN : dz_state_dirty(
+      s3_dec_q.ev_state
+  ) ? DZ_EVICT_WRITE_BACK : DZ_EVICT_EVICT;
+  assign ev_alloc_data_o = s3_rd_line;
+  assign ev_alloc_poison_o = s3_rd_poison;
+  assign ev_alloc_keep_o = s3_dec_q.ev_keep;
+  assign ev_snp_valid_o = s3_valid_i && s3_dec_q.ev_snp;
+  assign ev_snp_idx_o = s3_ev_idx_q;
+  assign ev_snp_cmd_o = s3_dec_q.ev_snp_cmd;
+
+  // Snoop response; a poisoned word in the transferred line sets Error
+  logic s3_snp;
+
+  assign s3_snp          = s3_valid_i && (s3_op_i.op == DZ_MP_SNOOP);
+  assign snp_rsp_valid_o = s3_snp;
+  assign snp_rsp_slot_o  = SlotBits'(s3_op_i.idx);
+  assign snp_rsp_retry_o = s3_dec_q.rsp_retry;
+  assign snp_rsp_data_o  = s3_dec_q.snp_from_evict ? ev_snp_data_i : s3_rd_line;
+
+  always_comb begin
+    snp_rsp_cr_o = s3_dec_q.snp_cr;
+    if (s3_dec_q.data_rd && (s3_rd_poison != '0)) begin
+      snp_rsp_cr_o[CrError] = 1'b1;
+    end
+  end
+
+  // Replayed load result
+  always_comb begin
+    rq_upd_valid_o    = s3_valid_i && (s3_op_i.op == DZ_MP_LOAD);
+    rq_upd_idx_o      = RqBits'(s3_op_i.idx);
+    rq_upd_main_o     = s3_dec_q.rsp_main;
+    rq_upd_wait_idx_o = s3_wait;
+    case (s3_dec_q.rsp_kind)
+      DZ_SR_MSHR:  rq_upd_cond_o = DZ_RQ_MSHR;
+      DZ_SR_EVICT: rq_upd_cond_o = DZ_RQ_EVICT;
+      DZ_SR_RETRY: begin
+        rq_upd_cond_o = s3_dec_q.wait_any ? DZ_RQ_ANY_MSHR :
+                        s3_dec_q.wait_way ? DZ_RQ_WAY : DZ_RQ_READY;
+      end
+      default: begin
+        rq_upd_cond_o = DZ_RQ_READY;
+        rq_upd_main_o = 1'b0;
+      end
+    endcase
+  end
+
+  // Store-side results
+  assign smb_upd_valid_o = s3_valid_i && (s3_op_i.op == DZ_MP_DRAIN);
+  assign smb_upd_idx_o   = SmbBits'(s3_op_i.idx);
+  assign smb_upd_kind_o  = s3_dec_q.rsp_kind;
+  assign smb_upd_mshr_o  = MshrBits'(s3_wait);
+
+  logic [WordBits-1:0] s3_at_word;
+  logic [EccWords-1:0] s3_at_poison;
+
+  assign s3_at_word = data_rd_data_i[s3_op_i.bank];
+  assign s3_at_poison = data_rd_poison_i[s3_op_i.bank];
+
+  assign at_rsp_valid_o  = s3_valid_i && ((s3_op_i.op == DZ_MP_AMO_RD) ||
+                                          (s3_op_i.op == DZ_MP_AMO_WR));
+  assign at_rsp_kind_o = s3_dec_q.rsp_kind;
+  assign at_rsp_mshr_o = MshrBits'(s3_wait);
+  assign at_rsp_fail_o = s3_dec_q.rsp_fail;
+  assign at_rsp_data_o = s3_at_word;
+  assign at_rsp_poison_o = |s3_at_poison;
+  assign resv_clear_o = s3_valid_i && s3_dec_q.resv_clear;
+  assign window_held_o = s3_valid_i && s3_dec_q.window_held;
+
+  assign mt_rsp_valid_o = s3_valid_i && ((s3_op_i.op == DZ_MP_INIT) || (s3_op_i.op == DZ_MP_CBO) ||
+                                         (s3_op_i.op == DZ_MP_FLUSH));
+  assign mt_rsp_kind_o = s3_dec_q.rsp_kind;
+  assign mt_rsp_wait_o = s3_dec_q.ev_alloc ? WaitBits'(ev_alloc_idx_i) : s3_wait;
+  assign mt_rsp_bcast_o = s3_dec_q.bcast;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   mshr_cmd_valid_o && (mshr_cmd_op_o == DZ_MSHR_CMD_ALLOC) |-> mshr_free_valid_i)
+  else $error("dz_pipe_main_commit: MSHR allocation without a free entry");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   ev_alloc_valid_o |-> (ev_alloc_poison_o == '0))
+  else $error("dz_pipe_main_commit: poisoned victim sent to the eviction buffer");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) data_wr_valid_o |-> $past(
+      data_wr_space_i, 3
+  ))
+  else $error("dz_pipe_main_commit: data write issued without queue space");
+`endif
+
+endmodule

@@ -1,0 +1,694 @@
+// Main pipe stages 1 and 2: array reads, lookups, tag compare, victim choice and the decision.
+module dz_pipe_main_decide #(
+    parameter dz_pkg::dz_cfg_t Cfg = dz_pkg::DzL1Default,
+    parameter type op_t = logic,
+    parameter type decision_t = logic,
+    localparam int unsigned Ways = Cfg.ways,
+    localparam int unsigned WayBits = dz_pkg::dz_way_bits(Cfg),
+    localparam int unsigned TreeBits = (1 << WayBits) - 1,
+    localparam int unsigned SetBits = dz_pkg::dz_index_bits(Cfg),
+    localparam int unsigned TagBits = dz_pkg::dz_tag_bits(Cfg),
+    localparam int unsigned LineAddr = dz_pkg::dz_line_addr_bits(Cfg),
+    localparam int unsigned LineBytes = Cfg.line_bytes,
+    localparam int unsigned WordBits = Cfg.core_data_bits,
+    localparam int unsigned WordBytes = WordBits / 8,
+    localparam int unsigned Banks = dz_pkg::dz_banks(Cfg),
+    localparam int unsigned Mshrs = Cfg.mshrs,
+    localparam int unsigned MshrBits = dz_pkg::dz_mshr_bits(Cfg),
+    localparam int unsigned EvictEntries = Cfg.evict_entries,
+    localparam int unsigned EvictBits = dz_pkg::dz_log2(Cfg.evict_entries),
+    localparam int unsigned EvictCount = $clog2(Cfg.evict_entries + 1),
+    localparam int unsigned SmbBits = dz_pkg::dz_log2(Cfg.smb_entries),
+    localparam int unsigned WaitBits = dz_pkg::dz_log2(
+        (Cfg.mshrs > Cfg.evict_entries) ? Cfg.mshrs : Cfg.evict_entries
+    )
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    // Operations in stages 1 and 2; each stage reads only part of the record
+    input logic s1_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input op_t s1_op_i,
+    input logic s2_valid_i,
+    input op_t s2_op_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // Stage-3 writes and resource changes of this cycle
+    input logic s3_tag_wr_i,
+    input logic [SetBits-1:0] s3_set_i,
+    input logic [Ways-1:0] s3_tag_mask_i,
+    input logic [TagBits-1:0] s3_tag_value_i,
+    input dz_pkg::dz_state_e s3_tag_state_i,
+    input logic s3_plru_wr_i,
+    input logic [TreeBits-1:0] s3_plru_bits_i,
+    input logic s3_mshr_alloc_i,
+    input logic s3_mshr_release_i,
+    input logic s3_ev_alloc_i,
+    // Lines waiting to turn clean after their WriteClean
+    input logic [EvictEntries-1:0] clean_pend_i,
+    input logic [EvictEntries-1:0][LineAddr-1:0] clean_line_i,
+    input logic ev_clean_valid_i,
+    input logic [LineAddr-1:0] ev_clean_line_i,
+    // Main tag copy and PLRU reads
+    output logic tag_rd_en_o,
+    output logic [SetBits-1:0] tag_rd_set_o,
+    input logic [Ways-1:0][TagBits-1:0] tag_rd_tag_i,
+    input dz_pkg::dz_state_e [Ways-1:0] tag_rd_state_i,
+    input logic [Ways-1:0] tag_rd_ue_i,
+    output logic plru_rd_en_o,
+    output logic [SetBits-1:0] plru_rd_set_o,
+    input logic [TreeBits-1:0] plru_rd_bits_i,
+    input logic init_active_i,
+    // Data read issued in stage 2
+    output logic data_rd_en_o,
+    output logic [SetBits-1:0] data_rd_set_o,
+    output logic [WayBits-1:0] data_rd_way_o,
+    output logic [Banks-1:0] data_rd_bank_mask_o,
+    // Store-merge buffer and replay queue lookups
+    output logic [LineAddr-1:0] smb_lk_line_o,
+    output logic [LineAddr-1:0] rq_lk_line_o,
+    input logic rq_lk_hit_i,
+    input logic smb_lk_hit_i,
+    output logic [SmbBits-1:0] smb_rd_idx_o,
+    input logic [LineBytes-1:0] smb_rd_mask_i,
+    // Reservation, atomic lock and LR window
+    input logic resv_valid_i,
+    input logic [LineAddr-1:0] resv_line_i,
+    input logic lock_valid_i,
+    input logic [LineAddr-1:0] lock_line_i,
+    input logic window_valid_i,
+    input logic [LineAddr-1:0] window_line_i,
+    // MSHR file
+    output logic [LineAddr-1:0] mshr_lk_line_o,
+    input logic mshr_lk_hit_i,
+    input logic [MshrBits-1:0] mshr_lk_idx_i,
+    output logic [SetBits-1:0] mshr_rsv_set_o,
+    input logic [Ways-1:0] mshr_rsv_way_mask_i,
+    input dz_mshr_pkg::dz_mshr_op_e [Mshrs-1:0] mshr_ent_op_i,
+    input dz_mshr_pkg::dz_mshr_phase_e [Mshrs-1:0] mshr_ent_phase_i,
+    input logic [Mshrs-1:0] mshr_ent_upgrade_i,
+    input logic [Mshrs-1:0] mshr_ent_lost_i,
+    input logic mshr_free_valid_i,
+    input logic [MshrBits-1:0] mshr_free_idx_i,
+    // Eviction buffer
+    output logic [LineAddr-1:0] ev_lk_line_o,
+    input logic ev_lk_hit_i,
+    input logic [EvictBits-1:0] ev_lk_idx_i,
+    input dz_pkg::dz_state_e ev_lk_state_i,
+    input logic ev_lk_committed_i,
+    input logic [EvictCount-1:0] ev_free_count_i,
+    input logic cmo_busy_i,
+    input logic [LineAddr-1:0] cmo_line_i,
+    // ACE master RACK
+    output logic [LineAddr-1:0] rack_pend_line_o,
+    input logic rack_pend_hit_i,
+    // Decision
+    output decision_t s2_dec_o,
+    output logic [EvictBits-1:0] s2_ev_idx_o
+);
+
+  import dz_pkg::*;
+  import dz_pipe_pkg::*;
+  import dz_mshr_pkg::*;
+  import dz_evict_pkg::*;
+
+  logic [SetBits-1:0] s1_set;
+  logic [SetBits-1:0] s2_set;
+
+  assign s1_set           = s1_op_i.line[SetBits-1:0];
+  assign s2_set           = s2_op_i.line[SetBits-1:0];
+
+  // STAGE 1: READS AND LOOKUPS
+  assign tag_rd_en_o      = s1_valid_i;
+  assign tag_rd_set_o     = s1_set;
+  assign plru_rd_en_o     = s1_valid_i;
+  assign plru_rd_set_o    = s1_set;
+  assign mshr_lk_line_o   = s1_op_i.line;
+  assign mshr_rsv_set_o   = s1_set;
+  assign ev_lk_line_o     = s1_op_i.line;
+  assign rack_pend_line_o = s1_op_i.line;
+  assign smb_lk_line_o    = s1_op_i.line;
+  assign rq_lk_line_o     = s1_op_i.line;
+
+  // Lookup results, and the stage-3 writes of this cycle replayed over the stage-2 read results
+  logic                      s2_mshr_hit_q;
+  logic      [ MshrBits-1:0] s2_mshr_idx_q;
+  logic      [     Ways-1:0] s2_rsv_q;
+  logic                      s2_ev_hit_q;
+  logic      [EvictBits-1:0] s2_ev_idx_q;
+  dz_state_e                 s2_ev_state_q;
+  logic                      s2_ev_committed_q;
+  logic                      s2_rack_hit_q;
+  logic                      s2_smb_hit_q;
+  logic                      s2_rq_hit_q;
+  logic                      s2_byp_tag_q;
+  logic      [     Ways-1:0] s2_byp_mask_q;
+  logic      [  TagBits-1:0] s2_byp_tag_value_q;
+  dz_state_e                 s2_byp_state_q;
+  logic                      s2_byp_plru_q;
+  logic      [ TreeBits-1:0] s2_byp_plru_bits_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_mshr_hit_q      <= 1'b0;
+      s2_mshr_idx_q      <= '0;
+      s2_rsv_q           <= '0;
+      s2_ev_hit_q        <= 1'b0;
+      s2_ev_idx_q        <= '0;
+      s2_ev_state_q      <= DZ_STATE_I;
+      s2_ev_committed_q  <= 1'b0;
+      s2_rack_hit_q      <= 1'b0;
+      s2_smb_hit_q       <= 1'b0;
+      s2_rq_hit_q        <= 1'b0;
+      s2_byp_tag_q       <= 1'b0;
+      s2_byp_mask_q      <= '0;
+      s2_byp_tag_value_q <= '0;
+      s2_byp_state_q     <= DZ_STATE_I;
+      s2_byp_plru_q      <= 1'b0;
+      s2_byp_plru_bits_q <= '0;
+    end else if (s1_valid_i) begin
+      s2_mshr_hit_q      <= mshr_lk_hit_i;
+      s2_mshr_idx_q      <= mshr_lk_idx_i;
+      s2_rsv_q           <= mshr_rsv_way_mask_i;
+      s2_ev_hit_q        <= ev_lk_hit_i;
+      s2_ev_idx_q        <= ev_lk_idx_i;
+      s2_ev_state_q      <= ev_lk_state_i;
+      s2_ev_committed_q  <= ev_lk_committed_i;
+      s2_rack_hit_q      <= rack_pend_hit_i;
+      s2_smb_hit_q       <= smb_lk_hit_i;
+      s2_rq_hit_q        <= rq_lk_hit_i;
+      s2_byp_tag_q       <= s3_tag_wr_i && (s3_set_i == s1_set);
+      s2_byp_mask_q      <= s3_tag_mask_i;
+      s2_byp_tag_value_q <= s3_tag_value_i;
+      s2_byp_state_q     <= s3_tag_state_i;
+      s2_byp_plru_q      <= s3_plru_wr_i && (s3_set_i == s1_set);
+      s2_byp_plru_bits_q <= s3_plru_bits_i;
+    end
+  end
+
+  // STAGE 2: COMPARE
+  logic      [    Ways-1:0][TagBits-1:0] s2_tags;
+  dz_state_e [    Ways-1:0]              s2_states;
+  logic      [    Ways-1:0]              s2_ue;
+  logic      [TreeBits-1:0]              s2_plru;
+
+  always_comb begin
+    for (int unsigned way = 0; way < Ways; way++) begin
+      if (s2_byp_tag_q && s2_byp_mask_q[way]) begin
+        s2_tags[way]   = s2_byp_tag_value_q;
+        s2_states[way] = s2_byp_state_q;
+        s2_ue[way]     = 1'b0;
+      end else begin
+        s2_tags[way]   = tag_rd_tag_i[way];
+        s2_states[way] = tag_rd_state_i[way];
+        s2_ue[way]     = tag_rd_ue_i[way];
+      end
+      // Lines are all Invalid while the reset sweep runs
+      if (init_active_i) begin
+        s2_states[way] = DZ_STATE_I;
+      end
+    end
+    s2_plru = s2_byp_plru_q ? s2_byp_plru_bits_q : plru_rd_bits_i;
+  end
+
+  logic      [TagBits-1:0] s2_tag;
+  logic      [   Ways-1:0] s2_hit_vec;
+  logic                    s2_hit;
+  logic      [WayBits-1:0] s2_hit_way;
+  dz_state_e               s2_hit_state;
+  logic                    s2_unique;
+  logic                    s2_shared;
+
+  assign s2_tag = s2_op_i.line[LineAddr-1:SetBits];
+
+  for (genvar way = 0; way < Ways; way++) begin : gen_compare
+    assign s2_hit_vec[way] = (s2_states[way] != DZ_STATE_I) && !s2_ue[way] &&
+                             (s2_tags[way] == s2_tag);
+  end
+
+  dz_find_first #(
+      .N(Ways)
+  ) u_hit_way (
+      .in_i    (s2_hit_vec),
+      .onehot_o(),
+      .index_o (s2_hit_way),
+      .valid_o (s2_hit)
+  );
+
+  assign s2_hit_state = s2_hit ? s2_states[s2_hit_way] : DZ_STATE_I;
+  assign s2_unique    = s2_hit && dz_state_unique(s2_hit_state);
+  assign s2_shared    = s2_hit && !s2_unique;
+
+  // Victim: an Invalid way first, else PLRU over ways neither reserved nor poisoned
+  logic      [    Ways-1:0] s2_avail;
+  logic      [    Ways-1:0] s2_invalid;
+  logic      [ WayBits-1:0] s2_invalid_way;
+  logic                     s2_invalid_any;
+  logic      [ WayBits-1:0] s2_plru_way;
+  logic                     s2_plru_any;
+  logic      [ WayBits-1:0] s2_victim_way;
+  logic                     s2_victim_any;
+  dz_state_e                s2_victim_state;
+  logic      [TreeBits-1:0] s2_plru_next;
+  logic      [ WayBits-1:0] s2_touch_way;
+
+  for (genvar way = 0; way < Ways; way++) begin : gen_avail
+    assign s2_avail[way] = !s2_rsv_q[way] && (s2_states[way] != DZ_STATE_PD) && !s2_ue[way] &&
+                           !(lock_valid_i && (s2_states[way] != DZ_STATE_I) &&
+                             ({s2_tags[way], s2_set} == lock_line_i));
+    assign s2_invalid[way] = s2_avail[way] && (s2_states[way] == DZ_STATE_I);
+  end
+
+  dz_find_first #(
+      .N(Ways)
+  ) u_invalid_way (
+      .in_i    (s2_invalid),
+      .onehot_o(),
+      .index_o (s2_invalid_way),
+      .valid_o (s2_invalid_any)
+  );
+
+  dz_tag_plru_tree #(
+      .Cfg(Cfg)
+  ) u_plru_tree (
+      .bits_i        (s2_plru),
+      .touch_way_i   (s2_touch_way),
+      .bits_o        (s2_plru_next),
+      .avail_i       (s2_avail),
+      .victim_way_o  (s2_plru_way),
+      .victim_valid_o(s2_plru_any)
+  );
+
+  assign s2_victim_way = s2_invalid_any ? s2_invalid_way : s2_plru_way;
+  assign s2_victim_any = s2_invalid_any || s2_plru_any;
+  assign s2_victim_state = s2_states[s2_victim_way];
+  assign s2_touch_way    = ((s2_op_i.op == DZ_MP_INSTALL) || (s2_op_i.op == DZ_MP_TOUCH)) ?
+                           s2_op_i.way : s2_hit_way;
+
+  // Resources taken or released by the operation in stage 3 are not yet visible in the
+  // registered counts. An MSHR freed in stage 3 is allocated from the registered free index
+  // one cycle later, when the allocating operation is in stage 3 itself.
+  logic s2_mshr_free;
+  logic s2_ev_free;
+
+  assign s2_mshr_free = (mshr_free_valid_i && !s3_mshr_alloc_i) || s3_mshr_release_i;
+  assign s2_ev_free   = (ev_free_count_i > (s3_ev_alloc_i ? EvictCount'(1) : EvictCount'(0)));
+
+  // Snoop answer from the array state and from an eviction entry
+  logic [4:0] s2_snp_cr;
+  dz_state_e s2_snp_state;
+  logic [4:0] s2_ev_cr;
+  dz_state_e s2_ev_next;
+
+  dz_pipe_snoop_resp u_snoop_array (
+      .snoop_i(s2_op_i.snoop),
+      .state_i(s2_hit_state),
+      .cr_o   (s2_snp_cr),
+      .state_o(s2_snp_state)
+  );
+
+  dz_pipe_snoop_resp u_snoop_evict (
+      .snoop_i(s2_op_i.snoop),
+      .state_i(s2_ev_state_q),
+      .cr_o   (s2_ev_cr),
+      .state_o(s2_ev_next)
+  );
+
+  // STAGE 2: DECISION
+  decision_t s2_dec;
+
+  // Miss handling shared by loads, drains and atomics: MSHR allocation with a victim
+  function automatic decision_t miss_path(decision_t base, logic want_unique, logic whole_line);
+    decision_t dec;
+    dec = base;
+    // One transaction a line on the bus: no read while a CMO of the line is open
+    if (cmo_busy_i && (cmo_line_i == s2_op_i.line)) begin
+      dec.rsp_kind = DZ_SR_RETRY;
+    end else if (s2_ev_hit_q) begin
+      dec.rsp_kind = DZ_SR_EVICT;
+      dec.rsp_wait = WaitBits'(s2_ev_idx_q);
+    end else if (s2_mshr_hit_q) begin
+      dec.rsp_kind = DZ_SR_MSHR;
+      dec.rsp_wait = WaitBits'(s2_mshr_idx_q);
+      if (want_unique) begin
+        dec.mshr_cmd = 1'b1;
+        dec.mshr_idx = s2_mshr_idx_q;
+        dec.mshr_op  = (mshr_ent_op_i[s2_mshr_idx_q] == DZ_MSHR_READ_SHARED) ?
+                       DZ_MSHR_CMD_SET_UPGRADE : DZ_MSHR_CMD_MERGE_STORE;
+      end
+    end else if (!s2_mshr_free) begin
+      dec.rsp_kind = DZ_SR_RETRY;
+      dec.wait_any = 1'b1;
+    end else if (want_unique && s2_shared) begin
+      // Upgrade in place, no victim
+      dec.mshr_cmd = 1'b1;
+      dec.mshr_op  = DZ_MSHR_CMD_ALLOC;
+      dec.mshr_idx = mshr_free_idx_i;
+      dec.mshr_way = s2_hit_way;
+      dec.mshr_req = DZ_MSHR_CLEAN_UNIQUE;
+      dec.rsp_kind = DZ_SR_MSHR;
+      dec.rsp_wait = WaitBits'(mshr_free_idx_i);
+    end else if (!s2_victim_any || ((s2_victim_state != DZ_STATE_I) && !s2_ev_free)) begin
+      dec.rsp_kind = DZ_SR_RETRY;
+      dec.wait_way = 1'b1;
+    end else begin
+      dec.mshr_cmd = 1'b1;
+      dec.mshr_op = DZ_MSHR_CMD_ALLOC;
+      dec.mshr_idx = mshr_free_idx_i;
+      dec.mshr_way = s2_victim_way;
+      dec.mshr_req = whole_line ? DZ_MSHR_MAKE_UNIQUE :
+                     want_unique ? DZ_MSHR_READ_UNIQUE : DZ_MSHR_READ_SHARED;
+      dec.rsp_kind = DZ_SR_MSHR;
+      dec.rsp_wait = WaitBits'(mshr_free_idx_i);
+      if (s2_victim_state != DZ_STATE_I) begin
+        dec.ev_alloc   = 1'b1;
+        dec.ev_state   = s2_victim_state;
+        dec.data_rd    = 1'b1;
+        dec.data_way   = s2_victim_way;
+        dec.data_banks = '1;
+        dec.tag_wr     = 1'b1;
+        dec.tag_mask   = Ways'(1) << s2_victim_way;
+        dec.tag_value  = s2_tags[s2_victim_way];
+        dec.tag_state  = DZ_STATE_I;
+        dec.resv_clear = resv_valid_i && ({s2_tags[s2_victim_way], s2_set} == resv_line_i);
+      end
+    end
+    return dec;
+  endfunction
+
+  logic s2_locked;
+  logic s2_windowed;
+  logic s2_clean_pend;
+
+  always_comb begin
+    s2_clean_pend = ev_clean_valid_i && (ev_clean_line_i == s2_op_i.line);
+    for (int unsigned entry = 0; entry < EvictEntries; entry++) begin
+      s2_clean_pend |= clean_pend_i[entry] && (clean_line_i[entry] == s2_op_i.line);
+    end
+  end
+
+  assign s2_locked   = lock_valid_i && (lock_line_i == s2_op_i.line);
+  assign s2_windowed = window_valid_i && (window_line_i == s2_op_i.line);
+
+  logic [Banks-1:0] s2_store_banks;
+
+  always_comb begin
+    for (int unsigned bank = 0; bank < Banks; bank++) begin
+      s2_store_banks[bank] = |smb_rd_mask_i[bank*WordBytes+:WordBytes];
+    end
+  end
+
+  always_comb begin
+    s2_dec           = '0;
+    s2_dec.tag_value = s2_tag;
+    s2_dec.plru_bits = s2_plru_next;
+    s2_dec.data_way  = s2_hit_way;
+    s2_dec.rsp_kind  = DZ_SR_DONE;
+    case (s2_op_i.op)
+      DZ_MP_INSTALL: begin
+        s2_dec.rack     = 1'b1;
+        s2_dec.mshr_cmd = 1'b1;
+        s2_dec.mshr_idx = MshrBits'(s2_op_i.idx);
+        s2_dec.mshr_op  = DZ_MSHR_CMD_FREE;
+        if (s2_op_i.inst_err) begin
+          // Dirty data that arrived with an error has no other owner: keep it poisoned
+          s2_dec.mshr_done = 1'b1;
+          if (s2_op_i.inst_state == DZ_STATE_PD) begin
+            s2_dec.tag_wr    = 1'b1;
+            s2_dec.tag_mask  = Ways'(1) << s2_op_i.way;
+            s2_dec.tag_state = DZ_STATE_PD;
+          end
+        end else if ((mshr_ent_op_i[s2_dec.mshr_idx] == DZ_MSHR_CLEAN_UNIQUE) &&
+                     (mshr_ent_lost_i[s2_dec.mshr_idx] || !s2_hit)) begin
+          // The Shared copy was taken while the upgrade was pending: fetch the line again
+          s2_dec.mshr_op  = DZ_MSHR_CMD_REISSUE;
+          s2_dec.mshr_req = DZ_MSHR_READ_UNIQUE;
+        end else begin
+          s2_dec.tag_wr   = 1'b1;
+          s2_dec.tag_mask = Ways'(1) << s2_op_i.way;
+          s2_dec.plru_wr  = 1'b1;
+          if (mshr_ent_op_i[s2_dec.mshr_idx] == DZ_MSHR_CLEAN_UNIQUE) begin
+            s2_dec.tag_state = dz_state_dirty(s2_hit_state) ? DZ_STATE_UD : DZ_STATE_UC;
+          end else if (mshr_ent_op_i[s2_dec.mshr_idx] == DZ_MSHR_MAKE_UNIQUE) begin
+            // Zicboz: the way holds the zero line before any snoop or load can see it
+            s2_dec.tag_state  = DZ_STATE_UD;
+            s2_dec.zero       = 1'b1;
+            s2_dec.data_wr    = 1'b1;
+            s2_dec.data_way   = s2_op_i.way;
+            s2_dec.data_banks = '1;
+          end else begin
+            s2_dec.tag_state = s2_op_i.inst_state;
+          end
+          if (mshr_ent_upgrade_i[s2_dec.mshr_idx] && !dz_state_unique(
+                  s2_op_i.inst_state
+              ) && (mshr_ent_op_i[s2_dec.mshr_idx] == DZ_MSHR_READ_SHARED)) begin
+            s2_dec.mshr_op  = DZ_MSHR_CMD_REISSUE;
+            s2_dec.mshr_req = DZ_MSHR_CLEAN_UNIQUE;
+          end else begin
+            s2_dec.mshr_done = 1'b1;
+          end
+        end
+      end
+
+      DZ_MP_SNOOP: begin
+        s2_dec.snp_cr = s2_snp_cr;
+        if (s2_clean_pend) begin
+          s2_dec.rsp_retry = 1'b1;
+        end else if (s2_ev_hit_q && s2_hit && !s2_ev_committed_q) begin
+          // The array copy of a WriteClean line is the owner: answer from it and cancel the write
+          s2_dec.ev_snp = 1'b1;
+          s2_dec.ev_snp_cmd = DZ_EVICT_SNP_CANCEL;
+          s2_dec.tag_wr = (s2_snp_state != s2_hit_state);
+          s2_dec.tag_mask = Ways'(1) << s2_hit_way;
+          s2_dec.tag_state = s2_snp_state;
+          s2_dec.data_rd = s2_snp_cr[CrDataTransfer];
+          s2_dec.data_banks = '1;
+          s2_dec.resv_clear = resv_valid_i && (resv_line_i == s2_op_i.line) &&
+              !dz_state_unique(s2_snp_state);
+        end else if (s2_ev_hit_q) begin
+          if (s2_ev_committed_q) begin
+            s2_dec.rsp_retry = 1'b1;
+          end else begin
+            s2_dec.snp_cr         = s2_ev_cr;
+            s2_dec.snp_from_evict = 1'b1;
+            if (s2_ev_next == DZ_STATE_I) begin
+              s2_dec.ev_snp     = 1'b1;
+              s2_dec.ev_snp_cmd = DZ_EVICT_SNP_CANCEL;
+            end else if (dz_state_dirty(s2_ev_state_q) && !dz_state_dirty(s2_ev_next)) begin
+              s2_dec.ev_snp = 1'b1;
+              s2_dec.ev_snp_cmd = dz_state_unique(s2_ev_next) ? DZ_EVICT_SNP_TO_CLEAN :
+                  DZ_EVICT_SNP_TO_SHARED_CLEAN;
+            end else if (dz_state_unique(s2_ev_state_q) && !dz_state_unique(s2_ev_next)) begin
+              s2_dec.ev_snp     = 1'b1;
+              s2_dec.ev_snp_cmd = DZ_EVICT_SNP_TO_SHARED;
+            end
+          end
+        end else if (s2_rack_hit_q || s2_locked ||
+                     (s2_mshr_hit_q && (mshr_ent_phase_i[s2_mshr_idx_q] >= DZ_MSHR_FIRST_BEAT))) begin
+          s2_dec.rsp_retry = 1'b1;
+        end else if (s2_windowed && s2_hit) begin
+          s2_dec.rsp_retry   = 1'b1;
+          s2_dec.window_held = 1'b1;
+        end else if (s2_hit) begin
+          s2_dec.tag_wr = (s2_snp_state != s2_hit_state);
+          s2_dec.tag_mask = Ways'(1) << s2_hit_way;
+          s2_dec.tag_state = s2_snp_state;
+          s2_dec.data_rd = s2_snp_cr[CrDataTransfer];
+          s2_dec.data_banks = '1;
+          s2_dec.resv_clear = resv_valid_i && (resv_line_i == s2_op_i.line) &&
+              !dz_state_unique(s2_snp_state);
+          // An invalidated Shared copy under a pending upgrade must be fetched again
+          if (s2_mshr_hit_q && (s2_snp_state == DZ_STATE_I)) begin
+            s2_dec.mshr_cmd = 1'b1;
+            s2_dec.mshr_op  = DZ_MSHR_CMD_MARK_LOST;
+            s2_dec.mshr_idx = s2_mshr_idx_q;
+          end
+        end
+      end
+
+      DZ_MP_LOAD: begin
+        if (s2_hit) begin
+          s2_dec.rsp_kind = DZ_SR_DONE;
+        end else begin
+          // A load miss to a line with a buffered store fetches it Unique at once
+          s2_dec = miss_path(s2_dec, s2_smb_hit_q, 1'b0);
+          s2_dec.rsp_main = 1'b1;
+        end
+      end
+
+      DZ_MP_DRAIN, DZ_MP_AMO_RD, DZ_MP_AMO_WR: begin
+        // Stores wait while an older load of the line waits for replay, but a pending
+        // ReadShared still learns that it must end Unique
+        if (s2_rq_hit_q && !s2_locked && (s2_op_i.op == DZ_MP_DRAIN) && s2_mshr_hit_q) begin
+          s2_dec.rsp_kind = DZ_SR_MSHR;
+          s2_dec.rsp_wait = WaitBits'(s2_mshr_idx_q);
+          s2_dec.mshr_cmd = 1'b1;
+          s2_dec.mshr_idx = s2_mshr_idx_q;
+          s2_dec.mshr_op  = (mshr_ent_op_i[s2_mshr_idx_q] == DZ_MSHR_READ_SHARED) ?
+                            DZ_MSHR_CMD_SET_UPGRADE : DZ_MSHR_CMD_MERGE_STORE;
+        end else if (((s2_locked || s2_rq_hit_q) && (s2_op_i.op == DZ_MP_DRAIN)) ||
+                     s2_clean_pend) begin
+          s2_dec.rsp_kind = DZ_SR_RETRY;
+        end else if (s2_hit && s2_ev_hit_q) begin
+          // A WriteClean of this line is in flight: writes wait for its B
+          s2_dec.rsp_kind = DZ_SR_EVICT;
+          s2_dec.rsp_wait = WaitBits'(s2_ev_idx_q);
+        end else if ((s2_op_i.op == DZ_MP_AMO_WR) && (s2_op_i.at_kind == DZ_AT_SC) &&
+                     !(resv_valid_i && (resv_line_i == s2_op_i.line) && s2_unique &&
+                       (s2_hit_state != DZ_STATE_PD))) begin
+          s2_dec.rsp_fail   = 1'b1;
+          s2_dec.resv_clear = 1'b1;
+        end else if ((s2_op_i.op == DZ_MP_AMO_WR) && !s2_unique) begin
+          // The line left between the halves of an AMO: start again from the read
+          s2_dec.rsp_kind = DZ_SR_RETRY;
+        end else if (s2_unique) begin
+          s2_dec.plru_wr = 1'b1;
+          s2_dec.data_rd = 1'b1;
+          if (s2_op_i.op == DZ_MP_DRAIN) begin
+            s2_dec.data_banks = s2_store_banks;
+          end else begin
+            s2_dec.data_banks = Banks'(1) << s2_op_i.bank;
+          end
+          if (s2_op_i.op != DZ_MP_AMO_RD) begin
+            s2_dec.data_wr    = 1'b1;
+            s2_dec.resv_clear = (s2_op_i.at_kind == DZ_AT_SC) && (s2_op_i.op == DZ_MP_AMO_WR);
+            if (s2_hit_state == DZ_STATE_UC) begin
+              s2_dec.tag_wr    = 1'b1;
+              s2_dec.tag_mask  = Ways'(1) << s2_hit_way;
+              s2_dec.tag_state = DZ_STATE_UD;
+            end
+          end
+          if (s2_hit_state == DZ_STATE_PD && s2_op_i.op != DZ_MP_DRAIN) begin
+            s2_dec.rsp_kind = DZ_SR_ERROR;
+            s2_dec.data_wr  = 1'b0;
+            s2_dec.tag_wr   = 1'b0;
+          end
+        end else begin
+          s2_dec = miss_path(s2_dec, 1'b1, 1'b0);
+        end
+      end
+
+      DZ_MP_CBO: begin
+        s2_dec.bcast = !s2_unique;
+        if (s2_op_i.cbo == DZ_ST_CBO_ZERO) begin
+          if (s2_hit && s2_ev_hit_q) begin
+            s2_dec.rsp_kind = DZ_SR_EVICT;
+            s2_dec.rsp_wait = WaitBits'(s2_ev_idx_q);
+          end else if (s2_unique) begin
+            s2_dec.zero       = 1'b1;
+            s2_dec.data_wr    = 1'b1;
+            s2_dec.data_banks = '1;
+            s2_dec.plru_wr    = 1'b1;
+            s2_dec.tag_wr     = 1'b1;
+            s2_dec.tag_mask   = Ways'(1) << s2_hit_way;
+            s2_dec.tag_state  = DZ_STATE_UD;
+          end else begin
+            s2_dec = miss_path(s2_dec, 1'b1, 1'b1);
+          end
+        end else if (s2_ev_hit_q) begin
+          s2_dec.rsp_kind = DZ_SR_EVICT;
+          s2_dec.rsp_wait = WaitBits'(s2_ev_idx_q);
+        end else if (s2_mshr_hit_q) begin
+          s2_dec.rsp_kind = DZ_SR_MSHR;
+          s2_dec.rsp_wait = WaitBits'(s2_mshr_idx_q);
+        end else if (s2_hit && (s2_hit_state == DZ_STATE_PD)) begin
+          // A poisoned line is never written back as good data; it stays and reports
+          s2_dec.rsp_kind = DZ_SR_ERROR;
+        end else if (s2_hit && dz_state_dirty(s2_hit_state)) begin
+          if (!s2_ev_free) begin
+            s2_dec.rsp_kind = DZ_SR_RETRY;
+          end else begin
+            s2_dec.ev_alloc   = 1'b1;
+            s2_dec.ev_state   = s2_hit_state;
+            s2_dec.ev_keep    = (s2_op_i.cbo == DZ_ST_CBO_CLEAN);
+            s2_dec.data_rd    = 1'b1;
+            s2_dec.data_banks = '1;
+            s2_dec.rsp_kind   = DZ_SR_EVICT;
+            if (s2_op_i.cbo != DZ_ST_CBO_CLEAN) begin
+              s2_dec.tag_wr     = 1'b1;
+              s2_dec.tag_mask   = Ways'(1) << s2_hit_way;
+              s2_dec.tag_state  = DZ_STATE_I;
+              s2_dec.resv_clear = resv_valid_i && (resv_line_i == s2_op_i.line);
+            end
+          end
+        end else if (s2_hit && (s2_op_i.cbo != DZ_ST_CBO_CLEAN)) begin
+          s2_dec.tag_wr     = 1'b1;
+          s2_dec.tag_mask   = Ways'(1) << s2_hit_way;
+          s2_dec.tag_state  = DZ_STATE_I;
+          s2_dec.resv_clear = resv_valid_i && (resv_line_i == s2_op_i.line);
+        end
+      end
+
+      DZ_MP_FLUSH: begin
+        s2_dec.data_way  = s2_op_i.way;
+        s2_dec.tag_value = s2_tags[s2_op_i.way];
+        if (s2_states[s2_op_i.way] == DZ_STATE_PD) begin
+          s2_dec.rsp_kind = DZ_SR_ERROR;
+        end else if (dz_state_dirty(s2_states[s2_op_i.way])) begin
+          if (!s2_ev_free) begin
+            s2_dec.rsp_kind = DZ_SR_RETRY;
+          end else begin
+            s2_dec.ev_alloc   = 1'b1;
+            s2_dec.ev_state   = s2_states[s2_op_i.way];
+            s2_dec.ev_keep    = !s2_op_i.invalidate;
+            s2_dec.data_rd    = 1'b1;
+            s2_dec.data_banks = '1;
+            s2_dec.tag_wr     = s2_op_i.invalidate;
+            s2_dec.tag_mask   = Ways'(1) << s2_op_i.way;
+            s2_dec.tag_state  = DZ_STATE_I;
+          end
+        end else if (s2_states[s2_op_i.way] != DZ_STATE_I) begin
+          s2_dec.tag_wr    = s2_op_i.invalidate;
+          s2_dec.tag_mask  = Ways'(1) << s2_op_i.way;
+          s2_dec.tag_state = DZ_STATE_I;
+        end
+        if (s2_dec.tag_wr && resv_valid_i && ({s2_tags[s2_op_i.way], s2_set} == resv_line_i)) begin
+          s2_dec.resv_clear = 1'b1;
+        end
+      end
+
+      DZ_MP_INIT: begin
+        s2_dec.tag_wr    = 1'b1;
+        s2_dec.tag_mask  = '1;
+        s2_dec.tag_value = '0;
+        s2_dec.tag_state = DZ_STATE_I;
+        s2_dec.plru_wr   = 1'b1;
+        s2_dec.plru_bits = '0;
+      end
+
+      DZ_MP_TOUCH: begin
+        s2_dec.plru_wr = 1'b1;
+      end
+
+      DZ_MP_CLEAN: begin
+        if (s2_hit && ((s2_hit_state == DZ_STATE_UD) || (s2_hit_state == DZ_STATE_SD))) begin
+          s2_dec.tag_wr    = 1'b1;
+          s2_dec.tag_mask  = Ways'(1) << s2_hit_way;
+          s2_dec.tag_state = (s2_hit_state == DZ_STATE_UD) ? DZ_STATE_UC : DZ_STATE_SC;
+        end
+      end
+
+      default: begin
+        s2_dec.rsp_kind = DZ_SR_DONE;
+      end
+    endcase
+  end
+
+  // Main-pipe data reads are issued in stage 2 once the way is known
+  assign data_rd_en_o        = s2_valid_i && s2_dec.data_rd;
+  assign data_rd_set_o       = s2_set;
+  assign data_rd_way_o       = s2_dec.data_way;
+  assign data_rd_bank_mask_o = s2_dec.data_banks;
+  assign smb_rd_idx_o        = SmbBits'(s2_op_i.idx);
+
+  assign s2_dec_o            = s2_dec;
+  assign s2_ev_idx_o         = s2_ev_idx_q;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s2_valid_i && !init_active_i |-> $onehot0(
+      s2_hit_vec
+  ))
+  else $error("dz_pipe_main_decide: a line hits in two ways");
+`endif
+
+endmodule

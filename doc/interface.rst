@@ -287,7 +287,7 @@ Rules of the core port:
 - Responses may come in any order. A tag is not reused on a channel until its response has been seen.
 - The port accepts one load and one store in every cycle while they hit different banks, so a copy loop runs at one load and one store per cycle.
 - A cacheable load that hits is answered in cycle 3 when its request handshake is in cycle 0. A load that misses, loses its data bank to the main pipe, meets an ECC error or finds its line pending is replayed and answered later.
-- A load accepted in the same cycle as a store is younger than that store. Every load sees every older store of this core to the same bytes.
+- A load accepted in the same cycle as a store is younger than that store. Every load sees every older store, SC, AMO and CBO_ZERO of this core to the same bytes.
 - Stores to different lines may be performed in any order. A fence is answered when every older store (cacheable or not) has been performed and every older CBO has completed. A cacheable store is performed when its line is Unique in this cache with the data written. An NC or device store is performed when its B has arrived.
 - A release atomic (``rl``) waits for the same condition as a fence before it is performed. Acquire ordering of later accesses is the core's duty: it issues them after the response.
 - A fence or a release atomic returns ``DZ_ERR_BUS`` when a posted store or a writeback has failed since the previous fence or release atomic was answered. The failure itself is logged in the error registers with its address and raises the interrupt.
@@ -316,7 +316,7 @@ Cache-block operations
      - Answered when
    * - ``DZ_ST_CBO_CLEAN``
      - dirty data written back with WriteClean, line stays valid and clean
-     - CleanShared is issued on AR
+     - dirty local data (SD) is written back with WriteClean first and the line stays SC, then CleanShared is issued on AR after the B
      - the B (or R) has arrived
    * - ``DZ_ST_CBO_FLUSH``
      - dirty data written back with WriteBack, line invalidated

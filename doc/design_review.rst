@@ -40,7 +40,7 @@ First review
      - An L2 victim that an L1 holds dirty is answered to a snoop from the L2's stale copy.
      - high, lost dirty data
      - The entry keeps its directory bits. Its AW and any snoop that hits it wait for the L1 probe answer and use the merged data.
-     - not yet covered (the L2 has smoke tests only)
+     - ``l2tb_r5_victim_dirty_b1``
    * - R6
      - A MakeUnique issued while the line is held Shared answers a ReadShared or CleanShared snoop as not held, so the requester reads stale memory.
      - high, coherence
@@ -50,7 +50,7 @@ First review
      - An L1's Put waits behind Gets on one inner channel while an ACE snoop waits for that Put, and the interconnect holds the Gets' data behind the snoop.
      - high, deadlock
      - Puts and probe answers use a separate release channel whose ready depends only on a release buffer.
-     - not yet covered (the L2 has smoke tests only)
+     - ``l2tb_r7_put_behind_get_b1``
    * - R8
      - A dirty line with an uncorrectable error is invalidated or written back as good data, so later readers get corrupt data with OKAY.
      - high, silent corruption
@@ -65,7 +65,7 @@ First review
      - An L2 invalidating snoop to a line held by an L1 misses the 8-cycle CR target because the probe starts after the lookup.
      - high, target
      - Invalidating snoops send their probes in the cycle after AC, in parallel with the lookup. The specification assumes a 3-cycle L1 probe answer.
-     - not yet covered (the L2 has smoke tests only)
+     - ``l2tb_r10_snoop_probe_b1`` (fails, see known issues)
    * - R11
      - A copy loop of one load and one store per cycle loses load slots to stage-3 writes and replays.
      - high, requirement
@@ -108,7 +108,7 @@ Second review
      - An L2 early probe misses a grant already in the pipe, and the L1 keeps a stale copy after the CR.
      - high, coherence
      - When the snoop reaches stage 3 it checks for grants of the line made or unacknowledged since the early probe, probes again and holds the CR until the answer.
-     - unit tests ``inner_probe_*`` (the L2 top is not assembled yet)
+     - ``l2tb_s2_grant_after_probe_b1`` and unit tests ``inner_probe_*``
    * - S3
      - Flushing or snooping a poisoned dirty line writes it to memory as good data, or drops the only owner of the error.
      - high, silent corruption
@@ -123,9 +123,9 @@ Second review
      - The L2 waits for a Put after a probe answer without data for a line an L1 held Unique but clean, and no Put ever comes.
      - high, deadlock
      - An L1 sends any pending Put ahead of its probe answer on the ordered release channel, and an answer without data is final.
-     - unit tests ``inner_release_*`` and ``inner_probe_*`` (the L2 top is not assembled yet)
+     - ``l2tb_s5_put_before_answer_b1`` and unit tests ``inner_release_*`` and ``inner_probe_*``
    * - S6
      - The L2 sends CR before it has checked the ECC of the data it will transfer, so corrupt data is installed as good.
      - high, silent corruption
      - CR waits until all data to be transferred has passed ECC, and probe answers carry a poison flag. Probes for such snoops leave in the cycle after AC to keep the 8-cycle figure.
-     - not yet covered (the L2 has smoke tests only)
+     - ``l2tb_s6_poison_b1`` for the poison half (fails, see known issues). The ECC half needs array errors in the L2, which no test can inject through the ports

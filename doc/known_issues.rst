@@ -22,10 +22,19 @@ Failing tests
    * - ``top_b6_rand_c2``, ``top_b6_snoop_matrix``
      - the testbench at build 6 (16 ways, 128-byte lines, 32 MSHRs) does not compile within the 12-minute build budget, because Verilator turns the L1 at this build into about 330 MB of C++
 
+   * - ``l2tb_rand_b1_s101``, ``l2tb_rand_b1_s102``, ``l2tb_rand_b1_s103``, ``l2tb_rand_reset_b1_s104``, ``l2tb_snoop_busy_b1``
+     - an L2 stops answering snoops: after the probe answers for a snoop have been accepted (with or without data, sometimes just after a grant or an Upgrade of the line) no CR follows, every later snoop waits behind it, and the watchdog fires. ``l2tb_rand_b1_s101`` also answers a ReadShared with data (W S D) after the AW of its WriteBack of the line, which the port monitor reports; not yet diagnosed whether the snoop met the entry before its AWVALID
+   * - ``l2tb_snoop_idle_b1``, ``l2tb_r10_snoop_probe_b1``
+     - the CR of a snoop to a line that an L1 holds comes 26 cycles after AC against 8, with the L1 answering its probe in 3 cycles, because the early probes in the cycle after AC are not wired
+   * - ``l2tb_s6_poison_b1``
+     - a ReadShared snoop to a line that an L1 answers with poison leaves the L2 (CR W P E D, as the snoop table says for a poisoned line) but the L1 keeps its Shared copy, so an L1 holds a line its L2 does not hold, and a later GetShared from the other L1 is granted stale memory data as good
+   * - ``l2tb_cbo_b1``, ``l2tb_uncached_b1``, ``l2tb_rand_full_b1_s105``, ``l2tb_rand_full_b5_s505``
+     - CBO and uncached requests on the inner port are answered with ``DZ_ERR_BUS`` (not built)
+
 Not built or not measured
 =========================
 
-- L2: CBOs and NC accesses on the inner port are answered with ``DZ_ERR_BUS`` and have no effect. Early probes in the cycle after AC are not wired, so the 8-cycle CR figure is not met for lines an L1 holds. The whole-cache flush, scrubbing and logging of uncorrectable data errors are not built in the L2. A set whose ways are all poisoned or reserved retries instead of answering with an error. A freed MSHR wakes every waiter. The L2 has no top-level testbench beyond its smoke tests (``dv/unit/l2``), and the snoop CR latency of the L2 is not measured.
+- L2: CBOs and NC accesses on the inner port are answered with ``DZ_ERR_BUS`` and have no effect. Early probes in the cycle after AC are not wired, so the 8-cycle CR figure is not met for lines an L1 holds. The whole-cache flush, scrubbing and logging of uncorrectable data errors are not built in the L2. A set whose ways are all poisoned or reserved retries instead of answering with an error. A freed MSHR wakes every waiter.
 - L1: the scrubber, the prefetcher and the repair of an uncorrectable tag from the other copy are built as units but not connected as main-pipe sources. Corrected words are not written back. A clean line with an uncorrectable error is not invalidated. A release atomic does not return the bus-error report (only a fence does). A CBO_ZERO to a line held Shared uses CleanUnique instead of MakeUnique.
 - The core-port front end has two hazards found by reading, not yet tested: its separate NC load and store queues can reorder an NC load and a younger NC store, and a fence does not see an NC store still waiting in the front end.
 - The replay queue issues lowest entry first, so a ready request can be passed over without bound while lower entries keep reissuing (found by the formal replay proof's cover). The specification gives no bound.
@@ -37,3 +46,4 @@ Not built or not measured
 - ``dz_pipe_l2_main.sv`` is over 1,000 lines and must be split to meet the house limit of about 600 lines of logic.
 - Coverage has not been measured, and mutant row 10 (replay queue) survives its unit test, so it is held out of CI (``doc/mutants.rst``).
 - The L2 rumur model has one line, so the design-review case R7 (releases stuck behind acquires of other lines) is not model-checked, and it has no errors, reset, CBOs or uncached accesses (``doc/protocol_model.rst``).
+- The L2 testbench judges inclusion from the ports only. A clean line can leave an L2 without an ACE transaction, so an L1 that keeps a line its L2 dropped silently is seen only at the next snoop, writeback or grant of that line. It drives no APB traffic, DVM messages or uncached LR and SC, and its poison comes only from the L1 agents.

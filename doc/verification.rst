@@ -49,6 +49,71 @@ Top-level testbench
 - The scoreboard checks every load against the per-address order of stores. Store data is unique per byte, and a load fails when the value it returns cannot be placed in the coherence order, is older than a value its core has already seen, or is older than its core's own latest store. AMO and SC results are checked too. At the end of every test every line is flushed and the memory image is compared byte by byte.
 - Tests are selected by plusarg. The list covers the main path, every snoop type against every line state, atomics, CBOs, fences, NC ordering and exclusives, R and B errors, reset in mid-traffic, the design-review cases, and random mixes of one to four caches over a small address pool at the default build and four L1 corners.
 
+Feature tests
+=============
+
+The feature tests (``dv/tests/dz_tb_feature.svh``, tests named ``feat_*``) run on the same testbench build. They are written from the specification and the register description, and they reach the design only through its ports, except for the error-injection backdoor.
+
+ECC error injection
+-------------------
+
+The design has no switch for error injection. The testbench binds a small module (``dv/tb/dz_tb_inject.sv``) into every instance of the two SRAM wrappers. Each bound instance registers its hierarchical path, so a test can name a RAM by cache, data bank and way, or by tag copy and way. It flips one or two bits of one RAM word between two clock edges, and it watches that word afterwards: how often it was read while it held the flip, and whether it was rewritten and with what value. A word rewritten with exactly its value from before the flip has been written back corrected.
+
+The backdoor assumes only what the wrappers show: one SECDED word of 72 bits per 64 data bits in a data RAM word, and one code word per tag entry. The directed tests find the way that holds a line by comparing the data bits of each way with the values the reference model knows for those bytes. A line that is found in no way, or in more than one, fails the test, so a wrong assumption about the word layout shows up as a failure and not as a pass.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``feat_ecc_ce``
+     - a single-bit data error in a clean and in a dirty line: good data, the word written back corrected, CE_COUNT plus one, the log (class, source, address, syndrome), no interrupt with the reset IRQ_EN and an interrupt with bit 0 enabled, and ECC_CORR_EN off (counted and logged, not written back)
+   * - ``feat_ecc_ue_clean``
+     - a double-bit error in a clean line (held Unique or Shared): ``DZ_ERR_ECC``, UE_DATA logged with the interrupt, and the next load fetches the line again
+   * - ``feat_ecc_poison``
+     - a double-bit error in a dirty line: poisoned, and loads, AMOs, LR, CBO_CLEAN and CBO_FLUSH answer ``DZ_ERR_ECC`` and leave it poisoned. Snoops follow the snoop table (Error set, ReadShared passes it dirty, MakeInvalid discards it). CBO_ZERO clears it. Another cache that takes it keeps it poisoned. Memory never receives the poisoned data
+   * - ``feat_ecc_victim``
+     - a dirty line with a latent double-bit error chosen as victim: the loads that need a way still complete, the line is never written back, it is logged with the interrupt and stays poisoned
+   * - ``feat_ecc_tag``
+     - single-bit tag errors in either copy corrected and written back with no refetch, a double-bit error in one copy repaired from the other, and both copies lost: the way poisoned, misses in its set answered ``DZ_ERR_ECC`` until a whole-cache flush
+   * - ``feat_ecc_scrub``
+     - with scrubbing off a latent error stays. With it on the scrubber corrects a latent single-bit data and tag error (source scrub, CE_COUNT), poisons a dirty line with a latent double-bit error and drops a clean one, which is then fetched again
+   * - ``feat_ecc_rand_single``
+     - single-bit flips in data and tag words at random times under random four-cache traffic. No data difference (scoreboard and final memory image), no uncorrectable report and no interrupt
+   * - ``feat_ecc_rand_double``
+     - double-bit flips (data bits only, and tag flips in one copy) under the same traffic. Data returned as good is checked by the scoreboard, lines that reported no error are compared in the final image, and the log, error responses and interrupt are counted
+
+Both random tests print their counts on the lines ``ECC SINGLE`` and ``ECC DOUBLE`` and a ``REQUIREMENT`` line. A flip can land in a way that holds no line, and the load pipe reads every way of a bank, so the backdoor cannot tell which flips a hit consumed. The random tests therefore check that no error was ever returned as good data and that the reports add up per set, and the directed tests check the outcome of each case exactly.
+
+Other features
+--------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``feat_regs``
+     - reset value of every register, every writable bit and reserved bits reading zero, PSTRB, writes to read-only registers ignored without an error, PSLVERR on unmapped and unaligned addresses with no effect, ERR_STATUS write-one-to-clear bit by bit, OVERFLOW and the freeing of the log, IRQ_EN, CE_COUNT cleared by a write, and the effect of CACHE_EN, EVICT_EN and LR_WINDOW at the ACE port
+   * - ``feat_flush``
+     - the clean and invalidate forms of the whole-cache flush on dirty and clean lines: FLUSH_BUSY, FLUSH read back, memory holding every dirty line when FLUSH_BUSY falls, lines kept or dropped, a start while busy ignored, and a poisoned line reported and kept
+   * - ``feat_flush_rand``
+     - flushes of both forms started at random under random two-cache traffic, with the final memory image
+   * - ``feat_pf_stream``
+     - a strided dependent load stream with prefetching off, on, and on with no streams in use, printed in cycles on the line ``PREFETCH``
+   * - ``feat_pf_random``
+     - the random mix with prefetching on in every cache
+   * - ``feat_ord_nc``
+     - an NC or device load and a younger store with one ordering ID, and the reverse, in order at the ACE port
+   * - ``feat_ord_fence_nc``
+     - a fence after an NC store that waits behind an NC load is answered after the store's B
+   * - ``feat_ord_release_err``
+     - a release AMO returns ``DZ_ERR_BUS`` after a failed NC write or a dropped posted store, once
+   * - ``feat_ord_zero_shared``
+     - CBO_ZERO of a line held Shared issues MakeUnique
+   * - ``feat_replay_err``
+     - every load that waits on a fill that fails gets ``DZ_ERR_BUS``, and loads of other lines do not
+
 Measurements
 ============
 
@@ -80,5 +145,5 @@ What is not verified yet
 ========================
 
 - The L2 top is not assembled, so the L2 has unit tests only.
-- Array errors cannot be injected at the top level yet, so ECC correction, poisoned lines and the scrubber are tested only in the array unit tests.
+- The random ECC tests cannot tell which injected flips a hit consumed (see Feature tests). The log is polled every 40 cycles, so events that arrive together count once, with OVERFLOW. CE_COUNT saturation at 0xFFFF and PREADY low in the first cycle after reset are not tested.
 - Coverage, formal and mutation results are in ``formal.rst`` and ``mutants.rst`` where they exist. Line and branch coverage has not been measured.

@@ -215,6 +215,7 @@ package dz_tb_pkg;
     longint             ambiguous;
     bit                 allow_bus_err;
     bit                 allow_ecc_err;
+    dz_tb_txn           error_rsps[$];  // every response with an error, for the ECC tests
 
     function new(int unsigned core_bytes, int unsigned line_bytes);
       this.core_bytes = core_bytes;
@@ -668,6 +669,7 @@ package dz_tb_pkg;
                  t.rsp_err.name());
       end
       t.rsp_cycle = cycle;
+      if (t.rsp_err != DZ_ERR_NONE) error_rsps.push_back(t);
       if (!t.is_ld && t.st_op == DZ_ST_STORE) begin
         fail($sformatf("response to a posted store: %s", t.name()));
         return;

@@ -1,5 +1,6 @@
 // Top-level testbench: L1 caches on the behavioral ACE interconnect, with core agents and checkers.
 `include "dz_typedef.svh"
+`include "dz_tb_inject.sv"
 
 module dz_tb_top #(
   parameter int unsigned Build = 0,

@@ -1167,7 +1167,8 @@
         "random_phantom":       t_random("phantom");
         "random_busy":          t_random("busy");
         default: begin
-          fail($sformatf("unknown test %s", name));
+          if (feature_test(name)) run_feature_test(name);
+          else fail($sformatf("unknown test %s", name));
         end
       endcase
     endtask

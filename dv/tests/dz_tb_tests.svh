@@ -431,6 +431,7 @@
     endfunction
 
     `include "dz_tb_directed.svh"
+    `include "dz_tb_feature.svh"
 
   endclass
 

@@ -6,22 +6,31 @@ The command runs from the repository root through bash. A test passes when it
 exits with status 0, prints a line starting with PASS and prints no line
 starting with FAIL. A trailing word "known" marks a listed known issue, whose
 failure is reported but does not fail the run.
+
+Top-level tests (dv/tests/run_top.sh BUILD CACHES ...) share one testbench
+build per configuration. Those builds are started first and side by side, and
+each test starts as soon as its build is ready, longest first. Lines starting
+with COVER in the top-level logs are summed per configuration and printed.
 """
 
 import argparse
-import concurrent.futures
+import collections
+import json
 import os
 import pathlib
 import re
 import signal
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 PASS_LINE = re.compile(r"^PASS\b", re.MULTILINE)
 FAIL_LINE = re.compile(r"^FAIL\b", re.MULTILINE)
-
+COVER_LINE = re.compile(r"^COVER (\S+) (\d+)$", re.MULTILINE)
+TOP_COMMAND = re.compile(r"^dv/tests/run_top\.sh\s+(\S+)\s+(\S+)\s")
+PLUSARG = re.compile(r"\+(\w+)=(\d+)")
 
 
 def run_group(command, env, log, timeout, cwd=ROOT):
@@ -35,6 +44,7 @@ def run_group(command, env, log, timeout, cwd=ROOT):
         os.killpg(process.pid, signal.SIGKILL)
         process.wait()
         return None
+
 
 def read_lists(filter_re):
     tests = []
@@ -57,21 +67,39 @@ def read_lists(filter_re):
             names[name] = where
             if filter_re and not re.search(filter_re, name):
                 continue
-            tests.append({"name": name, "command": " ".join(fields[1:]), "known": known})
+            command = " ".join(fields[1:])
+            match = TOP_COMMAND.match(command)
+            tests.append({"name": name, "command": command, "known": known,
+                          "build": f"b{match.group(1)}_n{match.group(2)}" if match else None,
+                          "build_args": match.groups() if match else None})
     return tests
 
 
-def run_one(test, out_dir, timeout):
-    log_path = out_dir / f"{test['name']}.log"
+# The first run on a clean tree has no history, so a top-level test is sized by its
+# operation count; later runs use the durations measured last time.
+def estimate(test, history):
+    if test["name"] in history:
+        return history[test["name"]]
+    if test["build"] is None:
+        return 20.0
+    args = dict(PLUSARG.findall(test["command"]))
+    ops = int(args.get("ops", 0))
+    cores = int(args.get("cores", test["build_args"][1]))
+    return 30.0 + ops * cores / 150.0
+
+
+def run_one(item, out_dir, timeout):
+    log_path = out_dir / f"{item['name']}.log"
     env = dict(os.environ)
     env["DZ_BUILD_DIR"] = str(out_dir / "sim")
-    env["DZ_TEST_NAME"] = test["name"]
+    env["DZ_TEST_NAME"] = item["name"]
+    env.update(item.get("env", {}))
     start = time.monotonic()
     reason = ""
     with open(log_path, "w") as log:
-        log.write(f"# {test['command']}\n")
+        log.write(f"# {item['command']}\n")
         log.flush()
-        code = run_group(test["command"], env, log, timeout)
+        code = run_group(item["command"], env, log, timeout)
         if code is None:
             reason = f"timed out after {timeout} s"
     text = log_path.read_text(errors="replace")
@@ -81,7 +109,37 @@ def run_one(test, out_dir, timeout):
         reason = "printed FAIL"
     elif code == 0 and not PASS_LINE.search(text):
         reason = "no PASS line"
-    return test, reason, time.monotonic() - start, log_path
+    return reason, time.monotonic() - start, log_path, text
+
+
+class Scheduler:
+    """Hands out work to a fixed number of workers: builds first, then the longest test
+    whose build is ready."""
+
+    def __init__(self, tests, builds, history):
+        self.lock = threading.Condition()
+        self.builds = builds
+        self.waiting = sorted(tests, key=lambda t: -estimate(t, history))
+        self.build_queue = sorted(builds.values(), key=lambda b: -b["order"])
+        self.done_builds = set()
+
+    def next(self):
+        with self.lock:
+            while True:
+                if self.build_queue:
+                    return self.build_queue.pop(0)
+                for index, test in enumerate(self.waiting):
+                    if test["build"] is None or test["build"] in self.done_builds:
+                        return self.waiting.pop(index)
+                if not self.waiting:
+                    return None
+                self.lock.wait()
+
+    def finished(self, item):
+        with self.lock:
+            if item.get("is_build"):
+                self.done_builds.add(item["key"])
+            self.lock.notify_all()
 
 
 def main():
@@ -108,29 +166,93 @@ def main():
     out_dir = (ROOT / args.out).resolve()
     out_dir.mkdir(parents=True, exist_ok=True)
     jobs = max(1, min(args.jobs, os.cpu_count() or 1))
+    history_path = out_dir / "durations.json"
+    try:
+        history = json.loads(history_path.read_text())
+    except (OSError, ValueError):
+        history = {}
 
-    passed = failed = known = 0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        futures = [pool.submit(run_one, test, out_dir, args.timeout) for test in tests]
-        for future in concurrent.futures.as_completed(futures):
-            test, reason, seconds, log_path = future.result()
+    builds = {}
+    for test in tests:
+        if test["build"] is None:
+            continue
+        key = test["build"]
+        if key not in builds:
+            build, caches = test["build_args"]
+            builds[key] = {"name": f"build_{key}", "key": key, "is_build": True, "work": 0.0,
+                           "command": f"dv/tests/run_top.sh {build} {caches} build 0",
+                           "env": {"DZ_BUILD_ONLY": "1"}}
+        builds[key]["work"] += estimate(test, history)
+        builds[key]["all_known"] = builds[key].get("all_known", True) and test["known"]
+
+    # A build is ordered by its own time from the last run, else by the work of its tests. A build
+    # whose tests are all listed known issues most likely runs into the build budget, so on a
+    # clean tree it goes first.
+    for build in builds.values():
+        own = history.get(build["name"])
+        if own is None and build["all_known"]:
+            own = 60.0 * float(os.environ.get("DZ_BUILD_MINUTES", "12"))
+        build["order"] = (own or 0.0) + build["work"]
+
+    scheduler = Scheduler(tests, builds, history)
+    counts = collections.Counter()
+    covers = collections.defaultdict(collections.Counter)
+    print_lock = threading.Lock()
+    start = time.monotonic()
+
+    def worker():
+        while True:
+            item = scheduler.next()
+            if item is None:
+                return
+            reason, seconds, log_path, text = run_one(item, out_dir, args.timeout)
             log_name = os.path.relpath(log_path, ROOT)
-            if not reason:
-                passed += 1
-                note = " (listed as known, now passes)" if test["known"] else ""
-                print(f"PASS  {test['name']} ({seconds:.1f} s){note}", flush=True)
-            elif test["known"]:
-                known += 1
-                print(f"KNOWN {test['name']}: {reason}, log {log_name}", flush=True)
-            else:
-                failed += 1
-                print(f"FAIL  {test['name']}: {reason}, log {log_name}", flush=True)
+            with print_lock:
+                if item.get("is_build"):
+                    history[item["name"]] = round(seconds, 1)
+                    # A failed build is reported through the tests that need it
+                    status = "failed, its tests fail" if reason else "ready"
+                    print(f"BUILD {item['key']} {status} ({seconds:.1f} s), log {log_name}",
+                          flush=True)
+                else:
+                    history[item["name"]] = round(seconds, 1)
+                    if item["build"] is not None:
+                        for point, count in COVER_LINE.findall(text):
+                            covers[item["build"]][point] += int(count)
+                    if not reason:
+                        counts["passed"] += 1
+                        note = " (listed as known, now passes)" if item["known"] else ""
+                        print(f"PASS  {item['name']} ({seconds:.1f} s){note}", flush=True)
+                    elif item["known"]:
+                        counts["known"] += 1
+                        print(f"KNOWN {item['name']}: {reason}, log {log_name}", flush=True)
+                    else:
+                        counts["failed"] += 1
+                        print(f"FAIL  {item['name']}: {reason}, log {log_name}", flush=True)
+            scheduler.finished(item)
 
+    threads = [threading.Thread(target=worker) for _ in range(jobs)]
+    for thread in threads:
+        thread.start()
+    for thread in threads:
+        thread.join()
+
+    history_path.write_text(json.dumps(history, indent=1, sort_keys=True) + "\n")
+
+    # Cover points summed over the runs of each testbench configuration
+    for key in sorted(covers):
+        points = covers[key]
+        missed = sorted(p for p, n in points.items() if n == 0)
+        print(f"cover {key}: {len(points) - len(missed)} of {len(points)} points hit")
+        for point in sorted(points):
+            print(f"  {'hit ' if points[point] else 'MISS'} {point} {points[point]}")
+
+    print(f"wall clock {time.monotonic() - start:.0f} s with -j {jobs}")
     # The closing line stays in the plain "N passed, N failed" form; listed known issues go above it
-    if known:
-        print(f"{known} listed known issues failed as expected")
-    print(f"{passed} passed, {failed} failed")
-    return 1 if failed else 0
+    if counts["known"]:
+        print(f"{counts['known']} listed known issues failed as expected")
+    print(f"{counts['passed']} passed, {counts['failed']} failed")
+    return 1 if counts["failed"] else 0
 
 
 if __name__ == "__main__":

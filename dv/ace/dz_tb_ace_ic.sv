@@ -181,6 +181,7 @@ module dz_tb_ace_ic #(
   int unsigned b_err_permille;
   int unsigned phantom_permille;
   int unsigned phantom_max_open;
+  int unsigned phantom_kinds = 5;  // the last two (ReadClean, ReadNotSharedDirty) are optional
   addr_t       dev_base;
   addr_t       dev_size;
   bit          mem_zero_default;
@@ -964,18 +965,19 @@ module dz_tb_ace_ic #(
   endtask
 
   function automatic void random_phantom();
-    logic [3:0] kinds[5];
+    logic [3:0] kinds[7];
     read_txn txn;
     if (phantom_permille == 0 || phantom_addrs.size() == 0) return;
     if (phantom_open >= phantom_max_open || !chance_permille(phantom_permille)) return;
     kinds = '{dz_pkg::AcSnoopReadUnique, dz_pkg::AcSnoopReadShared, dz_pkg::AcSnoopCleanShared,
-              dz_pkg::AcSnoopCleanInvalid, dz_pkg::AcSnoopReadOnce};
+              dz_pkg::AcSnoopCleanInvalid, dz_pkg::AcSnoopReadOnce, dz_pkg::AcSnoopReadClean,
+              dz_pkg::AcSnoopReadNotSharedDirty};
     txn               = new();
     txn.master        = Phantom;
     txn.line          = phantom_addrs[rand32() % phantom_addrs.size()];
     txn.addr          = txn.line;
     txn.kind          = K_READ_UNIQUE;
-    txn.phantom_snoop = kinds[rand32() % 5];
+    txn.phantom_snoop = kinds[rand32() % phantom_kinds];
     txn.coherent      = 1'b1;
     txn.ar_cycle      = cycle;
     phantom_open++;

@@ -36,6 +36,8 @@ module dz_tb_ace_mon #(
     bit    valid;
     addr_t line;
     int    kind;       // 0 read, 1 CleanUnique, 2 MakeUnique, 3 other
+    bit    shared;     // ReadShared
+    bit    beat;       // an R beat has arrived
   } rd_t;
 
   line_t  lines[addr_t];
@@ -45,7 +47,19 @@ module dz_tb_ace_mon #(
   addr_t  ac_line[$];
   logic [3:0] ac_snoop[$];
   longint ac_cycle[$];
+  bit     ac_passed[$];    // a write of the line took its AW handshake after the AC
+  line_t  ac_before[$];    // the line before that write
+  logic [2:0] ac_writes[$][$];
   bit     cr_seen;
+  addr_t  rack_line[$];    // coherent reads whose last beat came, until their RACK
+  // A variable loop bound keeps the compiler from unrolling the loops over every ID
+  int unsigned id_count = Ids;
+  bit     wr_valid[Ids];
+  addr_t  wr_line[Ids];
+  int     reads_open;
+  int     writes_open;
+  addr_t  trace_line;
+  bit     trace;
 
   function automatic addr_t line_of(logic [63:0] addr);
     return (addr >> OffsetBits) << OffsetBits;
@@ -94,6 +108,80 @@ module dz_tb_ace_mon #(
       AwSnoopEvict:      return "Evict";
       default:           return $sformatf("AwSnoop%b", snoop);
     endcase
+  endfunction
+
+  function automatic line_t after_write(line_t l, logic [2:0] snoop);
+    if (snoop == AwSnoopWriteClean) begin
+      l.dirty = 0;
+      l.may_dirty = (l.held == HELD_U);
+    end else begin
+      l.held = HELD_I;
+      l.dirty = 0;
+      l.may_dirty = 0;
+      l.poisoned = 0;
+    end
+    return l;
+  endfunction
+
+  // COVER POINTS
+  localparam logic [3:0] CoverSnoops[8] = '{
+    AcSnoopReadOnce, AcSnoopReadClean, AcSnoopReadNotSharedDirty, AcSnoopReadShared,
+    AcSnoopReadUnique, AcSnoopCleanInvalid, AcSnoopMakeInvalid, AcSnoopCleanShared
+  };
+
+  function automatic string snoop_name(logic [3:0] snoop);
+    case (snoop)
+      AcSnoopReadOnce:           return "ReadOnce";
+      AcSnoopReadClean:          return "ReadClean";
+      AcSnoopReadNotSharedDirty: return "ReadNotSharedDirty";
+      AcSnoopReadShared:         return "ReadShared";
+      AcSnoopReadUnique:         return "ReadUnique";
+      AcSnoopCleanInvalid:       return "CleanInvalid";
+      AcSnoopMakeInvalid:        return "MakeInvalid";
+      AcSnoopCleanShared:        return "CleanShared";
+      default:                   return $sformatf("Snoop%b", snoop);
+    endcase
+  endfunction
+
+  function automatic string state_name(int state);
+    case (state)
+      0:       return "I";
+      1:       return "SC";
+      2:       return "SD";
+      3:       return "UC";
+      4:       return "UD";
+      default: return "poisoned";
+    endcase
+  endfunction
+
+  initial begin
+    if (Index == 0) begin
+      foreach (CoverSnoops[k]) begin
+        for (int state = 0; state < 6; state++) begin
+          cover_define($sformatf("snoop_%s_on_%s", snoop_name(CoverSnoops[k]),
+                                 state_name(state)));
+        end
+      end
+      cover_define("snoop_vs_read_before_first_beat");
+      cover_define("snoop_vs_clean_unique_pending");
+      cover_define("snoop_vs_read_before_rack");
+      cover_define("snoop_vs_eviction_before_awvalid");
+      cover_define("snoop_vs_eviction_awvalid_before_b");
+      cover_define("clean_unique_lost_shared_copy");
+      cover_define("lr_reservation_taken_by_snoop");
+      cover_define("mshrs_all_busy");
+      cover_define("eviction_writes_all_busy");
+      cover_define("ac_queue_full");
+      cover_define("ac_held_off");
+      cover_define("r_error_on_coherent_read");
+      cover_define("b_error_on_write");
+    end
+  end
+
+  function automatic void show(string what, addr_t line);
+    if (trace && line == trace_line) begin
+      $display("[%0d] mon %0d %s line %h", cycle, Index, what, line);
+    end
   endfunction
 
   // SNOOP RESPONSE CHECK
@@ -220,16 +308,30 @@ module dz_tb_ace_mon #(
     return l;
   endfunction
 
-  function automatic void check_cr(addr_t line, logic [3:0] snoop, logic [4:0] resp);
-    line_t l;
+  // Match a CR against the states l allows; returns the merged new state through next_line
+  function automatic bit match_cr(line_t l, logic [3:0] snoop, logic [4:0] resp,
+                                  inout string allowed, inout bit matched, inout line_t merged);
     state_e states[$];
-    string allowed;
-    bit matched;
-    l = get(line);
+    bit found;
     possible(l, states);
-    stats_snoop_resp(Index, resp);
-    allowed = "";
-    matched = 0;
+    found = 0;
+    begin
+      int hits;
+      state_e only;
+      hits = 0;
+      foreach (states[k]) begin
+        logic [4:0] cr;
+        state_e next;
+        table_entry(snoop, states[k], cr, next);
+        if (resp == cr) begin
+          hits++;
+          only = states[k];
+        end
+      end
+      if (hits == 1) begin
+        cover_hit($sformatf("snoop_%s_on_%s", snoop_name(snoop), state_name(int'(only))));
+      end
+    end
     foreach (states[k]) begin
       logic [4:0] cr;
       state_e next;
@@ -239,11 +341,52 @@ module dz_tb_ace_mon #(
         line_t n;
         n = line_from(next);
         if (!matched) begin
-          lines[line] = n;
+          merged = n;
         end else begin
-          if (n.held > lines[line].held) lines[line].held = n.held;
-          lines[line].dirty = lines[line].dirty && n.dirty;
-          lines[line].may_dirty = lines[line].may_dirty || n.may_dirty;
+          if (n.held > merged.held) merged.held = n.held;
+          merged.dirty = merged.dirty && n.dirty;
+          merged.may_dirty = merged.may_dirty || n.may_dirty;
+          merged.poisoned = merged.poisoned && n.poisoned;
+        end
+        matched = 1;
+        found = 1;
+      end
+    end
+    return found;
+  endfunction
+
+  // A snoop takes effect in the main pipe, which can be before a write of its line raises
+  // AWVALID although its CR comes after that AW handshake (CR order, CR backpressure). Such a
+  // snoop may be answered from the line as it was before the write, and the write then
+  // applies to what the snoop left.
+  function automatic void check_cr(addr_t line, logic [3:0] snoop, logic [4:0] resp,
+                                   bit passed, line_t prior, logic [2:0] writes[$]);
+    string allowed;
+    bit matched;
+    line_t merged;
+    line_t early;
+    stats_snoop_resp(Index, resp);
+    allowed = "";
+    matched = 0;
+    void'(match_cr(get(line), snoop, resp, allowed, matched, merged));
+    if (passed) begin
+      bit early_matched;
+      early_matched = 0;
+      allowed = {allowed, " before the write:"};
+      if (match_cr(prior, snoop, resp, allowed, early_matched, early)) begin
+        if (!matched) begin
+          cover_hit("snoop_vs_eviction_before_awvalid");
+        end
+        foreach (writes[k]) begin
+          early = after_write(early, writes[k]);
+        end
+        if (!matched) begin
+          merged = early;
+        end else begin
+          if (early.held > merged.held) merged.held = early.held;
+          merged.dirty = merged.dirty && early.dirty;
+          merged.may_dirty = merged.may_dirty || early.may_dirty;
+          merged.poisoned = merged.poisoned && early.poisoned;
         end
         matched = 1;
       end
@@ -251,9 +394,22 @@ module dz_tb_ace_mon #(
     if (!matched) begin
       fail($sformatf("cache %0d: snoop %b to line %h answered CR %b, allowed (WSPED)%s", Index,
                      snoop, line, resp, allowed));
-      lines[line] = line_from(ST_I);
+      merged = line_from(ST_I);
+    end
+    lines[line] = merged;
+    // later snoops of this line that also straddle the write start from this one's result
+    foreach (ac_line[k]) begin
+      if (k > 0 && ac_line[k] == line && ac_passed[k]) begin
+        ac_before[k] = merged;
+      end
     end
   endfunction
+
+  initial begin
+    logic [63:0] value;
+    trace = $value$plusargs("trace_line=%h", value);
+    trace_line = line_of(value);
+  end
 
   // OBSERVATION
   always @(posedge clk_i or negedge rst_ni) begin
@@ -264,11 +420,24 @@ module dz_tb_ace_mon #(
       ac_line.delete();
       ac_snoop.delete();
       ac_cycle.delete();
+      ac_passed.delete();
+      ac_before.delete();
+      ac_writes.delete();
       cr_seen = 0;
-      for (int i = 0; i < Ids; i++) begin
+      rack_line.delete();
+      reads_open = 0;
+      writes_open = 0;
+      pending_read_shared[Index].delete();
+      for (int i = 0; i < id_count; i++) begin
         reads[i].valid = 0;
+        wr_valid[i] = 0;
       end
     end else begin
+      // RACK of the oldest coherent read whose last beat came
+      if (ace_req_i.rack && rack_line.size() != 0) begin
+        void'(rack_line.pop_front());
+      end
+
       // AR
       if (ace_req_i.ar_valid && ace_rsp_i.ar_ready) begin
         int id;
@@ -277,7 +446,11 @@ module dz_tb_ace_mon #(
         reads[id].valid = 1;
         reads[id].line = line_of(64'(ace_req_i.ar.addr));
         reads[id].kind = 3;
+        reads[id].shared = 0;
+        reads[id].beat = 0;
         stats_txn(Index, ar_name(ace_req_i.ar.snoop, ace_req_i.ar.domain));
+        show($sformatf("AR %s id %0d", ar_name(ace_req_i.ar.snoop, ace_req_i.ar.domain), id),
+             reads[id].line);
         if (ace_req_i.ar.domain == AxDomainInner || ace_req_i.ar.domain == AxDomainOuter) begin
           case (ace_req_i.ar.snoop)
             ArSnoopReadShared, ArSnoopReadClean, ArSnoopReadNotSharedDirty,
@@ -286,6 +459,16 @@ module dz_tb_ace_mon #(
             ArSnoopMakeUnique: reads[id].kind = 2;
             default: reads[id].kind = 3;
           endcase
+          reads[id].shared = (ace_req_i.ar.snoop == ArSnoopReadShared);
+          if (reads[id].shared) begin
+            pending_read_shared[Index][reads[id].line] = 1;
+          end
+          if (reads[id].kind != 3) begin
+            reads_open++;
+            if (reads_open == Cfg.mshrs) begin
+              cover_hit("mshrs_all_busy");
+            end
+          end
         end
       end
 
@@ -294,9 +477,20 @@ module dz_tb_ace_mon #(
         int id;
         id = int'(ace_rsp_i.r.id);
         stats_r(Index);
+        reads[id].beat = 1;
         if (ace_rsp_i.r.last && reads[id].valid) begin
           line_t l;
           l = get(reads[id].line);
+          if (reads[id].kind != 3) begin
+            reads_open--;
+            rack_line.push_back(reads[id].line);
+            if (ace_rsp_i.r.resp[1]) begin
+              cover_hit("r_error_on_coherent_read");
+            end
+          end
+          if (reads[id].shared) begin
+            pending_read_shared[Index].delete(reads[id].line);
+          end
           if (ace_rsp_i.r.resp[1:0] == RespOkay || ace_rsp_i.r.resp[1:0] == RespExOkay) begin
             case (reads[id].kind)
               0: begin
@@ -328,6 +522,7 @@ module dz_tb_ace_mon #(
           end
           lines[reads[id].line] = l;
           reads[id].valid = 0;
+          show($sformatf("R last id %0d resp %b", id, ace_rsp_i.r.resp), reads[id].line);
         end
       end
 
@@ -335,13 +530,33 @@ module dz_tb_ace_mon #(
       if (ace_req_i.aw_valid && ace_rsp_i.aw_ready) begin
         addr_t line;
         line_t l;
+        bit pending;
         line = line_of(64'(ace_req_i.aw.addr));
         stats_txn(Index, aw_name(ace_req_i.aw.snoop, ace_req_i.aw.domain));
         if (ace_req_i.aw.domain == AxDomainInner || ace_req_i.aw.domain == AxDomainOuter) begin
           l = get(line);
+          pending = 0;
+          foreach (ac_line[k]) begin
+            if (ac_line[k] == line && ac_snoop[k][3:1] != 3'b111) begin
+              pending = 1;
+              if (!ac_passed[k]) begin
+                ac_passed[k] = 1;
+                ac_before[k] = l;
+              end
+              ac_writes[k].push_back(ace_req_i.aw.snoop);
+            end
+          end
+          show($sformatf("AW %s", aw_name(ace_req_i.aw.snoop, ace_req_i.aw.domain)), line);
+          wr_valid[int'(ace_req_i.aw.id)] = 1;
+          wr_line[int'(ace_req_i.aw.id)] = line;
+          writes_open++;
+          if (writes_open == Cfg.evict_entries) begin
+            cover_hit("eviction_writes_all_busy");
+          end
           case (ace_req_i.aw.snoop)
             AwSnoopWriteBack, AwSnoopEvict: begin
-              if (ace_req_i.aw.snoop == AwSnoopEvict && l.dirty) begin
+              // a snoop still unanswered may have cleaned the line before this write
+              if (ace_req_i.aw.snoop == AwSnoopEvict && l.dirty && !pending) begin
                 fail($sformatf("cache %0d: Evict of dirty line %h", Index, line));
               end
               if (l.held == HELD_I) begin
@@ -367,11 +582,60 @@ module dz_tb_ace_mon #(
         end
       end
 
+      // B
+      if (ace_rsp_i.b_valid && ace_req_i.b_ready) begin
+        if (ace_rsp_i.b.resp[1]) begin
+          cover_hit("b_error_on_write");
+        end
+        if (wr_valid[int'(ace_rsp_i.b.id)]) begin
+          wr_valid[int'(ace_rsp_i.b.id)] = 0;
+          writes_open--;
+        end
+      end
+
       // AC and CR
+      if (ace_rsp_i.ac_valid && !ace_req_i.ac_ready) begin
+        cover_hit("ac_held_off");
+      end
+      if (ace_rsp_i.ac_valid && ace_req_i.ac_ready && ace_rsp_i.ac.snoop[3:1] != 3'b111) begin
+        addr_t line;
+        line = line_of(64'(ace_rsp_i.ac.addr));
+        for (int i = 0; i < id_count; i++) begin
+          if (reads[i].valid && reads[i].line == line) begin
+            if (reads[i].kind == 1) begin
+              cover_hit("snoop_vs_clean_unique_pending");
+            end else if (reads[i].kind != 3 && !reads[i].beat) begin
+              cover_hit("snoop_vs_read_before_first_beat");
+            end else if (reads[i].kind != 3) begin
+              cover_hit("snoop_vs_read_before_rack");
+            end
+          end
+          if (wr_valid[i] && wr_line[i] == line) begin
+            cover_hit("snoop_vs_eviction_awvalid_before_b");
+          end
+        end
+        foreach (rack_line[k]) begin
+          if (rack_line[k] == line) begin
+            cover_hit("snoop_vs_read_before_rack");
+          end
+        end
+        if (ace_req_i.aw_valid && line_of(64'(ace_req_i.aw.addr)) == line &&
+            (ace_req_i.aw.domain == AxDomainInner || ace_req_i.aw.domain == AxDomainOuter)) begin
+          cover_hit("snoop_vs_eviction_awvalid_before_b");
+        end
+        if (ac_line.size() + 1 == Cfg.snoop_entries) begin
+          cover_hit("ac_queue_full");
+        end
+      end
       if (ace_rsp_i.ac_valid && ace_req_i.ac_ready) begin
+        logic [2:0] none[$];
         ac_line.push_back(line_of(64'(ace_rsp_i.ac.addr)));
         ac_snoop.push_back(ace_rsp_i.ac.snoop);
         ac_cycle.push_back(cycle);
+        ac_passed.push_back(0);
+        ac_before.push_back(get(line_of(64'(ace_rsp_i.ac.addr))));
+        ac_writes.push_back(none);
+        show($sformatf("AC %b", ace_rsp_i.ac.snoop), line_of(64'(ace_rsp_i.ac.addr)));
       end
       if (ace_req_i.cr_valid && ac_cycle.size() != 0 && !cr_seen) begin
         stats_snoop_latency(Index, cycle - ac_cycle[0]);
@@ -382,11 +646,30 @@ module dz_tb_ace_mon #(
           fail($sformatf("cache %0d: CR without a snoop", Index));
         end else begin
           if (ac_snoop[0] != AcSnoopDvmMessage && ac_snoop[0] != AcSnoopDvmComplete) begin
-            check_cr(ac_line[0], ac_snoop[0], ace_req_i.cr.resp);
+            show($sformatf("CR %b", ace_req_i.cr.resp), ac_line[0]);
+            if (ac_snoop[0] inside {AcSnoopReadUnique, AcSnoopCleanInvalid, AcSnoopMakeInvalid}) begin
+              for (int i = 0; i < id_count; i++) begin
+                if (reads[i].valid && reads[i].kind == 1 && reads[i].line == ac_line[0] &&
+                    get(ac_line[0]).held != HELD_I) begin
+                  cover_hit("clean_unique_lost_shared_copy");
+                end
+              end
+            end
+            if (model != null && model.resv_valid[Index] &&
+                line_of(model.resv_line[Index]) == ac_line[0] &&
+                !(ac_snoop[0] inside {AcSnoopReadOnce, AcSnoopCleanShared}) &&
+                get(ac_line[0]).held != HELD_I) begin
+              cover_hit("lr_reservation_taken_by_snoop");
+            end
+            check_cr(ac_line[0], ac_snoop[0], ace_req_i.cr.resp, ac_passed[0], ac_before[0],
+                     ac_writes[0]);
           end
           void'(ac_line.pop_front());
           void'(ac_snoop.pop_front());
           void'(ac_cycle.pop_front());
+          void'(ac_passed.pop_front());
+          void'(ac_before.pop_front());
+          void'(ac_writes.pop_front());
         end
         cr_seen = 0;
       end

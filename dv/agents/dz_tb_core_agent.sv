@@ -25,6 +25,16 @@ module dz_tb_core_agent #(
   int       st_busy;
   int       ld_wait;
   int       st_wait;
+  bit       was_ready;   // a ready was high in the previous cycle since reset
+
+  initial begin
+    if (Index == 0) begin
+      cover_define("store_merged_into_pending_read_shared");
+      cover_define("load_channel_held_off");
+      cover_define("store_channel_held_off");
+      cover_define("access_in_first_ready_cycle_after_reset");
+    end
+  end
 
   // TAGS
   function automatic int free_tag(bit is_ld);
@@ -120,7 +130,29 @@ module dz_tb_core_agent #(
     if (!rst_ni) begin
       core_req_o <= '0;
       drop_all();
+      was_ready = 0;
     end else if (port != null) begin
+      // COVER POINTS
+      if (core_req_o.ld_valid && !core_rsp_i.ld_ready && was_ready) begin
+        cover_hit("load_channel_held_off");
+      end
+      if (core_req_o.st_valid && !core_rsp_i.st_ready && was_ready) begin
+        cover_hit("store_channel_held_off");
+      end
+      if (!was_ready && ((core_req_o.ld_valid && core_rsp_i.ld_ready) ||
+                         (core_req_o.st_valid && core_rsp_i.st_ready))) begin
+        cover_hit("access_in_first_ready_cycle_after_reset");
+      end
+      if (core_rsp_i.ld_ready || core_rsp_i.st_ready) begin
+        was_ready = 1;
+      end
+      if (core_req_o.st_valid && core_rsp_i.st_ready && core_req_o.st.op == DZ_ST_STORE &&
+          core_req_o.st.mem == DZ_MEM_WB &&
+          pending_read_shared[Index].exists(64'(core_req_o.st.addr) &
+                                            ~64'(Cfg.line_bytes - 1))) begin
+        cover_hit("store_merged_into_pending_read_shared");
+      end
+
       // a store and a load accepted together: the store is older
       if (core_req_o.st_valid && core_rsp_i.st_ready) begin
         model.on_issue(st_cur);

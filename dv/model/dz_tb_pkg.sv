@@ -96,6 +96,32 @@ package dz_tb_pkg;
     end
   endfunction
 
+  // COVER POINTS
+  // Collisions seen at the ports, counted per run and summed per build by the test runner
+  longint cover_count[string];
+
+  function automatic void cover_define(string name);
+    if (!cover_count.exists(name)) begin
+      cover_count[name] = 0;
+    end
+  endfunction
+
+  function automatic void cover_hit(string name);
+    if (!cover_count.exists(name)) begin
+      cover_count[name] = 0;
+    end
+    cover_count[name]++;
+  endfunction
+
+  function automatic void cover_report();
+    foreach (cover_count[name]) begin
+      $display("COVER %s %0d", name, cover_count[name]);
+    end
+  endfunction
+
+  // Coherent reads in flight per cache and line, kept by the ACE monitors for the core agents
+  int pending_read_shared[MaxCores][logic [63:0]];
+
   // TRANSACTION
   class dz_tb_txn;
     int         core;
@@ -174,6 +200,7 @@ package dz_tb_pkg;
     longint issue_cycle;
     bit     resolved;      // value known (an AMO is resolved by its response)
     bit     cancelled;     // failed SC or lost to a reset
+    bit     maybe;         // may have been dropped by a failed fill
     bit     observed;
     string  what;
   endclass
@@ -215,10 +242,33 @@ package dz_tb_pkg;
     longint             ambiguous;
     bit                 allow_bus_err;
     bit                 allow_ecc_err;
+    longint             fence_seq[MaxCores];  // last fence answered, -1 before any
 
     function new(int unsigned core_bytes, int unsigned line_bytes);
       this.core_bytes = core_bytes;
       this.line_bytes = line_bytes;
+      for (int c = 0; c < MaxCores; c++) begin
+        fence_seq[c] = -1;
+      end
+    endfunction
+
+    // A fill of this core's line failed: its stores and CBO_ZERO writes not yet known to be
+    // performed (younger than its last answered fence) may have been dropped.
+    function void fill_failed(int core, addr_t line);
+      for (int i = 0; i < line_bytes; i++) begin
+        addr_t a;
+        a = line_of(line) + addr_t'(i);
+        if (!bytes.exists(a)) begin
+          continue;
+        end
+        foreach (bytes[a].nodes[k]) begin
+          dz_tb_write w;
+          w = writes[bytes[a].nodes[k].write];
+          if (w.core == core && w.seq > fence_seq[core]) begin
+            w.maybe = 1;
+          end
+        end
+      end
     endfunction
 
     function addr_t line_of(addr_t addr);
@@ -481,7 +531,7 @@ package dz_tb_pkg;
       for (int k = b.nodes.size() - 1; k > 0; k--) begin
         dz_tb_write o;
         o = writes[b.nodes[k].write];
-        if (o.core == t.core && o.seq < t.seq && !o.cancelled) begin
+        if (o.core == t.core && o.seq < t.seq && !o.cancelled && !o.maybe) begin
           latest_own = k;
           break;
         end
@@ -521,7 +571,7 @@ package dz_tb_pkg;
       for (int k = b.nodes.size() - 1; k > 0; k--) begin
         dz_tb_write w;
         w = writes[b.nodes[k].write];
-        if (w.core == t.core && k != self_node && !w.cancelled) begin
+        if (w.core == t.core && k != self_node && !w.cancelled && !w.maybe) begin
           if (w.seq < t.seq) begin
             edge_add(b, k, cand);
           end else if (w.seq > t.seq) begin
@@ -687,6 +737,17 @@ package dz_tb_pkg;
       if (!error_allowed(t)) begin
         fail($sformatf("%s answered with error %s", t.name(), t.rsp_err.name()));
       end
+      if (!t.is_ld && t.st_op == DZ_ST_FENCE) begin
+        fence_seq[t.core] = t.seq;
+      end
+      if (t.rsp_err != DZ_ERR_NONE && !t.is_ld && t.st_op == DZ_ST_CBO_ZERO &&
+          t.store_id >= 0) begin
+        writes[t.store_id].maybe = 1;
+      end
+      if (t.rsp_err != DZ_ERR_NONE && t.is_ld && t.ld_op == DZ_LD_LR && t.mem == DZ_MEM_WB &&
+          resv_valid[t.core] && resv_line[t.core] == line_of(t.addr)) begin
+        resv_valid[t.core] = 0;
+      end
       if (t.rsp_err != DZ_ERR_NONE || t.no_check) begin
         drop_unresolved(t);
         return;
@@ -808,7 +869,8 @@ package dz_tb_pkg;
         end
         last = 1;
         foreach (b.nodes[j]) begin
-          if (j != k && !writes[b.nodes[j].write].cancelled && reach(b, k, j)) begin
+          if (j != k && !writes[b.nodes[j].write].cancelled && !writes[b.nodes[j].write].maybe &&
+              reach(b, k, j)) begin
             last = 0;
             list = {list, $sformatf(" [%s is followed by %s]", w.what,
                                     writes[b.nodes[j].write].what)};

@@ -715,6 +715,7 @@
         cycles(200 + $urandom_range(800));
         #3;
         assert_reset();
+        cover_hit("reset_under_traffic");
         disable fork;
         for (int c = 0; c < MaxCores; c++) begin
           ports[c].ld_q.delete();
@@ -1131,6 +1132,100 @@
       final_check();
     endtask
 
+    // LONG RANDOM
+    // Colliding and spread lines, random backpressure on every ACE channel and on the core
+    // side, and one weighting of the mix per flavor
+    task t_long(string flavor);
+      make_random_pool();
+      u_ic.set_mode_random();
+      u_ic.ready_pct = 40 + $urandom_range(60);
+      u_ic.gap_pct = $urandom_range(40);
+      u_ic.snoop_delay_max = $urandom_range(8);
+      mix.gap_pct = $urandom_range(30);
+      case (flavor)
+        "atomics": begin
+          mix.amo = 20;
+          mix.lrsc = 15;
+        end
+        "cbo": begin
+          mix.cbo = 12;
+          mix.zero = 6;
+          mix.fence = 8;
+        end
+        "nc": begin
+          mix.nc = 30;
+          mix.fence = 6;
+        end
+        "phantom": begin
+          foreach (pool[k]) begin
+            u_ic.add_phantom_addr(pool[k][Cfg.pa_bits-1:0]);
+          end
+          u_ic.phantom_kinds = 7;
+          u_ic.phantom_max_open = 2 + $urandom_range(6);
+          u_ic.set_phantom(10 + $urandom_range(30));
+        end
+        "busy": begin
+          mix.gap_pct = 0;
+          mix.load = 45;
+          mix.store = 45;
+          u_ic.ready_pct = 20 + $urandom_range(30);
+          u_ic.gap_pct = 30 + $urandom_range(30);
+        end
+        "errors": begin
+          model.allow_bus_err = 1;
+          u_ic.set_error_rates(1 + $urandom_range(4), 1 + $urandom_range(4));
+        end
+        default: ;
+      endcase
+      $display("RANDOM %s: %0d lines, %0d colliding (%0d%% of accesses), ACE ready %0d%%",
+               flavor, pool.size(), hot_lines, hot_pct, u_ic.ready_pct);
+      $display("RANDOM %s: ACE gaps %0d%%, core gaps %0d%%", flavor, u_ic.gap_pct, mix.gap_pct);
+      random_traffic(ops);
+      u_ic.set_phantom(0);
+      u_ic.set_error_rates(0, 0);
+      final_check();
+    endtask
+
+    // Reset in mid-traffic over the long-test pool, with requests waiting for the first
+    // cycle after the sweep
+    task t_long_reset();
+      make_random_pool();
+      u_ic.set_mode_random();
+      u_ic.ready_pct = 40 + $urandom_range(60);
+      for (int round = 0; round < 4; round++) begin
+        fork
+          random_traffic(100000);
+        join_none
+        cycles(200 + $urandom_range(3000));
+        #3;
+        assert_reset();
+        cover_hit("reset_under_traffic");
+        disable fork;
+        for (int c = 0; c < MaxCores; c++) begin
+          ports[c].ld_q.delete();
+          ports[c].st_q.delete();
+        end
+        cycles(2 + $urandom_range(8));
+        model = new(CoreBytes, LineBytes);
+        foreach (pool[k]) begin
+          init_line(pool[k], 1'b0);
+        end
+        for (int c = 0; c < MaxCores; c++) begin
+          foreach (nc_pool[c][k]) begin
+            init_line(nc_pool[c][k], 1'b0);
+          end
+        end
+        for (int c = 0; c < active; c++) begin
+          void'(ld(c, random_addr(3)));
+          void'(st(c, DZ_ST_STORE, random_addr(3)));
+        end
+        release_reset();
+        wait_ready();
+      end
+      random_traffic(ops);
+      final_check();
+    endtask
+
     task run_test(string name);
       case (name)
         "smoke", "ld_miss_hit": t_ld_miss_hit();
@@ -1166,6 +1261,14 @@
         "random_atomics":       t_random("atomics");
         "random_phantom":       t_random("phantom");
         "random_busy":          t_random("busy");
+        "long_mix":             t_long("mix");
+        "long_atomics":         t_long("atomics");
+        "long_cbo":             t_long("cbo");
+        "long_nc":              t_long("nc");
+        "long_phantom":         t_long("phantom");
+        "long_busy":            t_long("busy");
+        "long_errors":          t_long("errors");
+        "long_reset":           t_long_reset();
         default: begin
           fail($sformatf("unknown test %s", name));
         end

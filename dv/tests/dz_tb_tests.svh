@@ -22,6 +22,9 @@
   addr_t    nc_pool[MaxCores][$];
   int       fresh_count;
   bit       final_skip[addr_t];
+  int       hot_lines;         // the first pool lines, which collide in one or two sets
+  int       hot_pct;           // share of random accesses that go to them
+  int       errors_seen;       // interconnect error log entries passed to the model
 
   // Operation mix of the random generator, in relative weights
   typedef struct {
@@ -65,6 +68,7 @@
     // Lines of the pool collide in a few sets so that lines are evicted
     function void make_pool(int lines, int sets_used);
       pool.delete();
+      hot_lines = 0;
       for (int k = 0; k < lines; k++) begin
         pool.push_back(pool_line(k, sets_used));
         init_line(pool[k], 1'b1);
@@ -72,6 +76,26 @@
     endfunction
 
     // Every core has its own NC line and device line
+    // Lines over many other sets, enough to keep every MSHR busy, behind the colliding ones
+    function void make_random_pool();
+      int sets_used;
+      int per_set;
+      int spread;
+      sets_used = 1 + $urandom_range(1);
+      per_set = Cfg.ways + 1 + $urandom_range(2);
+      make_pool(sets_used * per_set, sets_used);
+      hot_lines = pool.size();
+      spread = Cfg.mshrs + 4;
+      for (int j = 0; j < spread; j++) begin
+        addr_t line;
+        line = PoolBase + addr_t'((2 + j % (Cfg.sets - 2)) * LineBytes) +
+               addr_t'((64 + j / (Cfg.sets - 2)) * SetStride);
+        pool.push_back(line);
+        init_line(line, 1'b1);
+      end
+      hot_pct = 40 + $urandom_range(50);
+    endfunction
+
     function void make_nc_pool();
       for (int c = 0; c < MaxCores; c++) begin
         nc_pool[c].delete();
@@ -293,6 +317,7 @@
 
     task finish_test();
       model.report();
+      cover_report();
       for (int c = 0; c < active; c++) begin
         $display("core %0d: %0d loads, %0d store-channel requests", c, ports[c].ld_count,
                  ports[c].st_count);
@@ -308,7 +333,12 @@
     // RANDOM TRAFFIC
     function addr_t random_addr(int size);
       addr_t line;
-      line = pool[$urandom_range(pool.size() - 1)];
+      if (hot_lines > 0 && hot_lines < pool.size()) begin
+        line = ($urandom_range(99) < hot_pct) ? pool[$urandom_range(hot_lines - 1)] :
+               pool[hot_lines + $urandom_range(pool.size() - hot_lines - 1)];
+      end else begin
+        line = pool[$urandom_range(pool.size() - 1)];
+      end
       return line + addr_t'(($urandom_range(LineBytes - 1) >> size) << size);
     endfunction
 
@@ -448,6 +478,20 @@
     end
   end
 
+  // FAILED FILLS
+  // Stores of a cache whose line fill failed may have been dropped, so the model is told
+  always @(posedge clk) begin
+    if (model != null) begin
+      while (errors_seen < u_ic.err_log.size()) begin
+        if (!u_ic.err_log[errors_seen].write && u_ic.err_log[errors_seen].master < NumCaches) begin
+          model.fill_failed(int'(u_ic.err_log[errors_seen].master),
+                            addr_t'(u_ic.err_log[errors_seen].addr));
+        end
+        errors_seen++;
+      end
+    end
+  end
+
   // WATCHDOG
   // A hang is a failure: no handshake or response for HangCycles while work is outstanding
   always @(posedge clk) begin
@@ -506,6 +550,13 @@
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("cores=%d", active));
     void'($value$plusargs("ops=%d", ops));
+    // longer runs outside CI
+    begin
+      int scale;
+      if ($value$plusargs("long=%d", scale)) begin
+        ops *= scale;
+      end
+    end
     if (!$value$plusargs("verbose=%d", verbose)) begin
       verbose = $test$plusargs("verbose");
     end
@@ -521,6 +572,7 @@
       ports[c] = new();
     end
     stats_clear();
+    cover_define("reset_under_traffic");
     prog.default_mix();
     $display("TEST %s build %0d caches %0d active %0d seed %0d", test_name, Build, NumCaches,
              active, seed);

@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Build the top-level testbench once per L1 build and cache count, then run one test on it.
 # usage: dv/tests/run_top.sh BUILD CACHES TEST SEED [plusargs...]
+# With DZ_BUILD_ONLY=1 it stops after the build.
 set -euo pipefail
 
 if [ $# -lt 4 ]; then
@@ -68,5 +69,10 @@ args=(--binary --timing --assert -j "${DZ_VERILATOR_JOBS:-2}"
     mv "$obj/stamp.next" "$obj/stamp"
   fi
 ) 9>"$obj/.lock"
+
+if [ "${DZ_BUILD_ONLY:-0}" = 1 ]; then
+  echo "PASS testbench for build $build with $caches caches is ready"
+  exit 0
+fi
 
 exec "$bin" +verilator+rand+reset+2 +verilator+seed+"$seed" +test="$test" +seed="$seed" "$@"

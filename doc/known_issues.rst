@@ -13,14 +13,34 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``top_reset``, ``top_rand_c4``, ``top_rand_atomics_c4``, ``top_b4_rand_stores_c2``, ``top_b7_rand_c2``
-     - an SC succeeds without a live reservation. One known cause is an NC or device SC between an LR and a cacheable SC, which does not clear the reservation. ``top_b7_rand_c2`` also ends in a hang reported by the watchdog
-   * - ``top_r3_snoop_aw``, ``top_b2_rand_c2``, ``top_b4_rand_c2``
-     - a snoop to a line that the port monitor tracks as Invalid is answered as if the line were held (for example CR 11000 to a CleanShared). ``top_b2_rand_c2`` also has loads that return a value no legal write holds. Not yet diagnosed
-   * - ``top_rand_busy_c4``
-     - an LR returns a value older than its core's own earlier write, and the run later hangs
-   * - ``top_b6_rand_c2``, ``top_b6_snoop_matrix``
+   * - ``top_rand_c1``, ``top_rand_c2``, ``top_rand_c4``, ``top_rand_stores_c4``, ``top_b4_rand_c2``, ``top_b4_rand_stores_c2``, ``top_b7_rand_c2``, and every ``top_*long_*`` test at builds 0, 4 and 7
+     - an SC succeeds although an older NC or device SC of the same core has cleared the reservation (for example in ``top_rand_c1``: LR 0x104050, SC DEVICE 0x900038, SC 0x104050 answered 0). ``top_rand_c1``, ``top_rand_c2`` and ``top_rand_stores_c4`` passed before the main-pipe split only because their timing did not meet the case
+   * - ``top_rand_busy_c4``, ``top_b7_rand_c2``, and most ``top_*long_*`` tests
+     - a CBO_ZERO that follows a store to the same line, while the line is not held Unique, is never answered after the line's fill, so it and the loads behind it hang until the watchdog
+   * - ``top_rand_busy_c4``, ``top_*long_*``
+     - an LR younger than a CBO_ZERO of its line returns the data from before the zero (the CBO_ZERO is answered after the LR)
+   * - ``top_long_mix_b``, ``top_b2_long_reset``
+     - a CBO_ZERO is answered although its line never became Unique (it was evicted, or a snoop made it Shared, before the zero was written), and the zeros are lost: a younger load of the same core returns the old data
+   * - ``top_b2_rand_c2``, ``top_b2_long_*``
+     - a load accepted in the same cycle as an AMO to the same bytes returns the value from before the AMO. CBO_CLEAN of a SharedDirty line issues WriteClean and CleanShared for the line at once, which the ACE checker stops as a second transaction to one line
+   * - ``top_b2_long_atomics``, ``top_b2_long_errors``
+     - the eviction buffer allocates a second entry for a line whose WriteClean is still open (the unit's own assertion, "allocation of a line that already has an entry")
+   * - ``top_*long_*``
+     - loads that return a value older than their core's own earlier store, in runs that also show the cases above. Not yet separated from them
+   * - ``top_b6_rand_c2``, ``top_b6_snoop_matrix``, ``top_b6_long_*``
      - the testbench at build 6 (16 ways, 128-byte lines, 32 MSHRs) does not compile within the 12-minute build budget, because Verilator turns the L1 at this build into about 330 MB of C++
+
+Cover points not hit
+====================
+
+The cover points of the top-level testbench (``verification.rst``) that no run of a build hit, summed over that build's tests in ``make test``:
+
+- ``snoop_<type>_on_poisoned`` (every snoop type), at every build: no top-level test makes a line poisoned through the ports.
+- ``snoop_vs_read_before_rack``, at every build: our interconnect never snoops a line between the first R beat and the RACK of a read of it, as the specification requires of it. The cache's behaviour in that case is not tested.
+- ``snoop_ReadOnce_on_UC``, ``snoop_ReadClean_on_UC``, ``snoop_ReadNotSharedDirty_on_UC``, ``snoop_ReadShared_on_UC``, ``snoop_MakeInvalid_on_UC``, ``snoop_MakeInvalid_on_SC`` and ``snoop_CleanInvalid_on_SC``, at every build: these snoops get the same CR from UC as from UD, or from SC as from I, and the monitor never knows that a line is UC rather than UD (a store may have dirtied it) or SC rather than I (clean lines are dropped silently), so a CR never singles out these states. ``top_snoop_matrix`` sets up each state and checks each answer directly.
+- ``eviction_writes_all_busy`` at build 0: the four eviction entries were never all open on ACE at once.
+- At builds 2 and 7, ``r_error_on_coherent_read``, ``b_error_on_write``, ``reset_under_traffic`` and ``access_in_first_ready_cycle_after_reset``, and at build 2 also ``snoop_vs_clean_unique_pending``, ``snoop_vs_eviction_before_awvalid`` and the read snoops on SD and UD: the long tests that would reach them stop at one of the failures above first.
+- Build 6 does not build, so none of its points is hit.
 
 Not built or not measured
 =========================

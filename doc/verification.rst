@@ -52,6 +52,96 @@ Top-level testbench
 - The scoreboard checks every load against the per-address order of stores. Store data is unique per byte, and a load fails when the value it returns cannot be placed in the coherence order, is older than a value its core has already seen, or is older than its core's own latest store. AMO and SC results are checked too. At the end of every test every line is flushed and the memory image is compared byte by byte.
 - Tests are selected by plusarg. The list covers the main path, every snoop type against every line state, atomics, CBOs, fences, NC ordering and exclusives, R and B errors, reset in mid-traffic, the design-review cases, and random mixes of one to four caches over a small address pool at the default build and four L1 corners.
 
+Long random suite
+=================
+
+Every L1 build runs the ``top_*long_*`` tests, each of 20,000 core operations across its caches on a fixed seed (``+ops`` per core in ``tests.list``, ``+long=N`` makes a run N times longer outside CI). The generator draws with ``$urandom`` only. Each run draws its own settings from its seed:
+
+- The address pool has one or two sets holding one to three lines more than the ways, so lines collide and are evicted, and ``mshrs`` + 4 lines spread over other sets, so every MSHR can be busy. Between 40% and 90% of the accesses go to the colliding lines.
+- Every ACE channel has random backpressure (AR, AW, W, CR and CD ready 40% to 100% of cycles, gaps in R, B and AC), and the cores leave random gaps between requests.
+- The flavors weight the mix: ``mix`` (loads, stores, atomics, LR/SC, CBOs, fences, NC and device accesses with exclusives), ``atomics``, ``cbo``, ``nc``, ``phantom`` (snoops of every read type, CleanShared and CleanInvalid from a master that is not modelled), ``busy`` (no gaps, slow interconnect), ``errors`` (R and B errors at 1 to 5 per thousand) and ``reset`` (four resets in mid-traffic, each followed by requests waiting for the first cycle after the sweep).
+
+With R errors on, a store whose line fill failed may be dropped. The model then treats every store and CBO_ZERO of that core and line that is younger than its last answered fence as possibly dropped: a load may return the value before it, and the final image may lack it.
+
+Test time
+=========
+
+``make test`` must stay near 15 minutes of wall clock with ``-j 4`` so that the whole of ``.ci/run`` stays near half an hour. We measured on the shared 8-core development machine while seven other people built and simulated on it (load average 20 to 33), so these figures are upper bounds:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Caches
+     - Testbench build (``-j 2``)
+     - Long-test operations per second
+     - Long tests
+   * - 0
+     - 4
+     - 7 to 14 minutes
+     - 570 to 600
+     - 9
+   * - 2
+     - 2
+     - 3 to 13 minutes
+     - about 480
+     - 6
+   * - 4
+     - 2
+     - 5 minutes
+     - not measured
+     - 6
+   * - 6
+     - 2
+     - stops at the 12-minute budget
+     - (does not build)
+     - 6
+   * - 7
+     - 2
+     - 14 minutes
+     - about 730
+     - 6
+
+A long test of 20,000 operations therefore takes 30 to 45 seconds once it runs to its end. Today almost every long test stops early at a known failure. The directed top-level tests take 0.2 to 3 seconds each. The builds dominate: build 6 alone holds one job for its 12-minute budget, so the runner starts it first, and the other four builds run beside it. A full ``make test`` has not been timed on a quiet machine.
+
+Cover points
+============
+
+The monitors and core agents count the collisions of the specification as far as the ports show them, and every top-level run prints its counts as ``COVER`` lines. ``make test`` sums them per configuration and lists every point with its count.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Point
+     - Counted when
+   * - ``snoop_vs_read_before_first_beat``
+     - an AC handshake names a line whose ReadShared, ReadUnique or MakeUnique from this cache has no R beat yet
+   * - ``snoop_vs_clean_unique_pending``
+     - an AC handshake names a line whose CleanUnique is outstanding
+   * - ``snoop_vs_read_before_rack``
+     - an AC handshake names a line whose read has a beat but no RACK (the interconnect must not do this, and ours never does)
+   * - ``snoop_vs_eviction_before_awvalid``
+     - a CR matches only the line as it was before a write of the line whose AW handshake came after the AC
+   * - ``snoop_vs_eviction_awvalid_before_b``
+     - an AC handshake names a line whose write has raised AWVALID and has no B
+   * - ``store_merged_into_pending_read_shared``
+     - a cacheable store is accepted while the cache's ReadShared of its line is outstanding
+   * - ``clean_unique_lost_shared_copy``
+     - an invalidating snoop is answered for a held line whose CleanUnique is outstanding
+   * - ``lr_reservation_taken_by_snoop``
+     - a snoop that leaves the line Shared or Invalid is answered while the model holds a reservation of its core on the line
+   * - ``snoop_<type>_on_<state>``
+     - a snoop of that type is answered, and the monitor's candidate states leave only that one consistent with the CR. The ports do not tell UC from UD for the read snoops and MakeInvalid, nor I from SC or SD for MakeInvalid, so those points need a line whose state the monitor knows
+   * - ``mshrs_all_busy``, ``eviction_writes_all_busy``, ``ac_queue_full``
+     - the cache has ``mshrs`` coherent reads, ``evict_entries`` writes or ``snoop_entries`` snoops open on ACE
+   * - ``ac_held_off``, ``load_channel_held_off``, ``store_channel_held_off``
+     - AC, the load channel or the store channel is valid and not ready (the store-merge buffer and replay queue are not visible at the ports, so a held-off channel stands in for them)
+   * - ``r_error_on_coherent_read``, ``b_error_on_write``
+     - an R or B error is taken
+   * - ``reset_under_traffic``, ``access_in_first_ready_cycle_after_reset``
+     - reset is asserted in mid-traffic, and a request is accepted in the first cycle of ready after a reset
+
 Measurements
 ============
 

@@ -28,7 +28,9 @@ else
   rtl_files=(rtl/pkg/dz_pkg.sv rtl/top/dz_l1_cache.sv)
 fi
 
-args=(--binary --timing --assert -j "${DZ_VERILATOR_JOBS:-2}"
+# The compile parallelism is not part of the arguments that decide a rebuild
+jobs=(-j "${DZ_VERILATOR_JOBS:-2}")
+args=(--binary --timing --assert
   --x-assign unique --x-initial unique
   -Wno-fatal -Wno-lint -Wno-style
   -Irtl/include -Irtl/prim -Idv/tb -Idv/tests
@@ -58,7 +60,7 @@ args=(--binary --timing --assert -j "${DZ_VERILATOR_JOBS:-2}"
     touch "$obj/stamp.next"
     # A build that runs past the budget is a failure, so one slow configuration can't stall the suite
     budget=${DZ_BUILD_MINUTES:-12}
-    timeout --kill-after=30 "${budget}m" verilator "${args[@]}" >"$obj/build.log" 2>&1 || {
+    timeout --kill-after=30 "${budget}m" verilator "${jobs[@]}" "${args[@]}" >"$obj/build.log" 2>&1 || {
       tail -40 "$obj/build.log"
       echo "${args[*]}" >"$obj/failed"
       echo "FAIL build of the testbench for build $build with $caches caches (failed or over ${budget} minutes)"

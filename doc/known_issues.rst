@@ -19,14 +19,14 @@ Failing tests
      - a CBO_ZERO that follows a store to the same line, while the line is not held Unique, is never answered after the line's fill, so it and the loads behind it hang until the watchdog
    * - ``top_rand_busy_c4``, ``top_*long_*``
      - an LR younger than a CBO_ZERO of its line returns the data from before the zero (the CBO_ZERO is answered after the LR)
-   * - ``top_long_mix_b``, ``top_b2_long_reset``
-     - a CBO_ZERO is answered although its line never became Unique (it was evicted, or a snoop made it Shared, before the zero was written), and the zeros are lost: a younger load of the same core returns the old data
+   * - ``top_long_mix_b``, ``top_long_nc``, ``top_b2_long_reset`` and other ``top_*long_*`` tests
+     - a CBO_ZERO is answered although its line never became Unique (it was evicted, or a snoop made it Shared, before the zero was written), and the zeros are lost: a younger load or AMO of the same core returns the old data
    * - ``top_b2_rand_c2``, ``top_b2_long_*``
      - a load accepted in the same cycle as an AMO to the same bytes returns the value from before the AMO. CBO_CLEAN of a SharedDirty line issues WriteClean and CleanShared for the line at once, which the ACE checker stops as a second transaction to one line
    * - ``top_b2_long_atomics``, ``top_b2_long_errors``
      - the eviction buffer allocates a second entry for a line whose WriteClean is still open (the unit's own assertion, "allocation of a line that already has an entry")
    * - ``top_*long_*``
-     - loads that return a value older than their core's own earlier store, in runs that also show the cases above. Not yet separated from them
+     - some runs also have loads that return a value older than their core's own earlier store. The three we traced are the lost CBO_ZERO above. The others are not yet traced
    * - ``top_b6_rand_c2``, ``top_b6_snoop_matrix``, ``top_b6_long_*``
      - the testbench at build 6 (16 ways, 128-byte lines, 32 MSHRs) does not compile within the 12-minute build budget, because Verilator turns the L1 at this build into about 330 MB of C++
 

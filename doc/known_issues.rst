@@ -39,7 +39,7 @@ The cover points of the top-level testbench (``verification.rst``) that no run o
 - ``snoop_vs_read_before_rack``, at every build: our interconnect never snoops a line between the first R beat and the RACK of a read of it, as the specification requires of it. The cache's behaviour in that case is not tested.
 - ``snoop_ReadOnce_on_UC``, ``snoop_ReadClean_on_UC``, ``snoop_ReadNotSharedDirty_on_UC``, ``snoop_ReadShared_on_UC``, ``snoop_MakeInvalid_on_UC``, ``snoop_MakeInvalid_on_SC`` and ``snoop_CleanInvalid_on_SC``, at every build: these snoops get the same CR from UC as from UD, or from SC as from I, and the monitor never knows that a line is UC rather than UD (a store may have dirtied it) or SC rather than I (clean lines are dropped silently), so a CR never singles out these states. ``top_snoop_matrix`` sets up each state and checks each answer directly.
 - ``eviction_writes_all_busy`` at build 0: the four eviction entries were never all open on ACE at once.
-- At builds 2 and 7, ``r_error_on_coherent_read``, ``b_error_on_write``, ``reset_under_traffic`` and ``access_in_first_ready_cycle_after_reset``, and at build 2 also ``snoop_vs_clean_unique_pending``, ``snoop_vs_eviction_before_awvalid`` and the read snoops on SD and UD: the long tests that would reach them stop at one of the failures above first.
+- At builds 2, 4 and 7, ``r_error_on_coherent_read``, ``b_error_on_write``, ``reset_under_traffic`` and ``access_in_first_ready_cycle_after_reset``, and at build 2 also ``snoop_vs_clean_unique_pending``, ``snoop_vs_eviction_before_awvalid`` and the read snoops on SD and UD: the long tests that would reach them stop at one of the failures above first.
 - Build 6 does not build, so none of its points is hit.
 
 Not built or not measured

@@ -88,8 +88,8 @@ Test time
      - 6
    * - 4
      - 2
-     - 5 minutes
-     - not measured
+     - 5 to 10 minutes
+     - about 660
      - 6
    * - 6
      - 2

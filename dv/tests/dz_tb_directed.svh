@@ -1270,7 +1270,8 @@
         "long_errors":          t_long("errors");
         "long_reset":           t_long_reset();
         default: begin
-          fail($sformatf("unknown test %s", name));
+          if (feature_test(name)) run_feature_test(name);
+          else fail($sformatf("unknown test %s", name));
         end
       endcase
     endtask

@@ -7,10 +7,11 @@ exits with status 0, prints a line starting with PASS and prints no line
 starting with FAIL. A trailing word "known" marks a listed known issue, whose
 failure is reported but does not fail the run.
 
-Top-level tests (dv/tests/run_top.sh BUILD CACHES ...) share one testbench
-build per configuration. Those builds are started first and side by side, and
-each test starts as soon as its build is ready, longest first. Lines starting
-with COVER in the top-level logs are summed per configuration and printed.
+Top-level tests (dv/tests/run_top.sh BUILD CACHES ... and dv/l2tb/run_l2tb.sh
+BUILD L2S ...) share one testbench build per configuration. Those builds are
+started first and side by side, and each test starts as soon as its build is
+ready, longest first. Lines starting with COVER in the top-level logs are summed
+per configuration and printed.
 """
 
 import argparse
@@ -29,7 +30,7 @@ ROOT = pathlib.Path(__file__).resolve().parent.parent
 PASS_LINE = re.compile(r"^PASS\b", re.MULTILINE)
 FAIL_LINE = re.compile(r"^FAIL\b", re.MULTILINE)
 COVER_LINE = re.compile(r"^COVER (\S+) (\d+)$", re.MULTILINE)
-TOP_COMMAND = re.compile(r"^dv/tests/run_top\.sh\s+(\S+)\s+(\S+)\s")
+TOP_COMMAND = re.compile(r"^(dv/tests/run_top\.sh|dv/l2tb/run_l2tb\.sh)\s+(\S+)\s+(\S+)\s")
 PLUSARG = re.compile(r"\+(\w+)=(\d+)")
 
 
@@ -70,7 +71,8 @@ def read_lists(filter_re):
             command = " ".join(fields[1:])
             match = TOP_COMMAND.match(command)
             tests.append({"name": name, "command": command, "known": known,
-                          "build": f"b{match.group(1)}_n{match.group(2)}" if match else None,
+                          "build": (f"{'l2' if 'l2tb' in match.group(1) else ''}"
+                                    f"b{match.group(2)}_n{match.group(3)}") if match else None,
                           "build_args": match.groups() if match else None})
     return tests
 
@@ -84,7 +86,7 @@ def estimate(test, history):
         return 20.0
     args = dict(PLUSARG.findall(test["command"]))
     ops = int(args.get("ops", 0))
-    cores = int(args.get("cores", test["build_args"][1]))
+    cores = int(args.get("cores", test["build_args"][2]))
     return 30.0 + ops * cores / 150.0
 
 
@@ -178,9 +180,9 @@ def main():
             continue
         key = test["build"]
         if key not in builds:
-            build, caches = test["build_args"]
+            script, build, caches = test["build_args"]
             builds[key] = {"name": f"build_{key}", "key": key, "is_build": True, "work": 0.0,
-                           "command": f"dv/tests/run_top.sh {build} {caches} build 0",
+                           "command": f"{script} {build} {caches} build 0",
                            "env": {"DZ_BUILD_ONLY": "1"}}
         builds[key]["work"] += estimate(test, history)
         builds[key]["all_known"] = builds[key].get("all_known", True) and test["known"]

@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Build the L2 testbench once per L2 build and L2 count, then run one test on it.
 # usage: dv/l2tb/run_l2tb.sh BUILD L2S TEST SEED [plusargs...]
+# With DZ_BUILD_ONLY=1 it stops after the build.
 set -euo pipefail
 
 if [ $# -lt 4 ]; then
@@ -63,5 +64,10 @@ sources=(rtl dv/model dv/ace dv/agents dv/l2tb)
     mv "$obj/stamp.next" "$obj/stamp"
   fi
 ) 9>"$obj/.lock"
+
+if [ "${DZ_BUILD_ONLY:-0}" = 1 ]; then
+  echo "PASS L2 testbench for build $build with $l2s L2s is ready"
+  exit 0
+fi
 
 exec "$bin" +verilator+rand+reset+2 +verilator+seed+"$seed" +test="$test" +seed="$seed" "$@"

@@ -65,7 +65,7 @@ First review
      - An L2 invalidating snoop to a line held by an L1 misses the 8-cycle CR target because the probe starts after the lookup.
      - high, target
      - Invalidating snoops send their probes in the cycle after AC, in parallel with the lookup. The specification assumes a 3-cycle L1 probe answer.
-     - not yet covered (the L2 has smoke tests only)
+     - ``l2_smoke_b1`` (CR 8 cycles after AC for snoops of lines an L1 holds)
    * - R11
      - A copy loop of one load and one store per cycle loses load slots to stage-3 writes and replays.
      - high, requirement
@@ -108,7 +108,7 @@ Second review
      - An L2 early probe misses a grant already in the pipe, and the L1 keeps a stale copy after the CR.
      - high, coherence
      - When the snoop reaches stage 3 it checks for grants of the line made or unacknowledged since the early probe, probes again and holds the CR until the answer.
-     - unit tests ``inner_probe_*`` (the L2 top is not assembled yet)
+     - unit tests ``inner_probe_*``, and the random snoops of ``l2_snoop_*``, which do not force the case
    * - S3
      - Flushing or snooping a poisoned dirty line writes it to memory as good data, or drops the only owner of the error.
      - high, silent corruption
@@ -128,4 +128,4 @@ Second review
      - The L2 sends CR before it has checked the ECC of the data it will transfer, so corrupt data is installed as good.
      - high, silent corruption
      - CR waits until all data to be transferred has passed ECC, and probe answers carry a poison flag. Probes for such snoops leave in the cycle after AC to keep the 8-cycle figure.
-     - not yet covered (the L2 has smoke tests only)
+     - ``l2_smoke_b1`` checks the data of L1 answers on CD. No test injects poison, see known issues

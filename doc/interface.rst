@@ -583,9 +583,40 @@ Each L1 has its own request and response structs. The request struct carries the
 - L1s report every eviction with a Put, so the L2's presence bits stay exact.
 - An L1 sends any pending Put for a probed line on the release channel before its probe answer. A probe answer without data is final: the L2 does not wait for a Put after it.
 - A probe answer or PutDirty carries ``poison`` when the L1's data is uncorrectable. The L2 then holds the line poisoned.
-- The L2 sends its L1 probes for an invalidating ACE snoop in the cycle after the AC handshake, and it holds the CR until every probe is answered and every byte to be transferred has passed its ECC check. A grant of the line made or not yet acknowledged since the early probe is probed again before the CR.
+- The L1 sends the last transfer of a probe answer at most 3 cycles after the probe handshake. The L2's snoop latency figure assumes this, and nothing else depends on it.
 
-Parts of this section are not built in the L2 yet (CBOs, NC accesses and the early probes). The known issues list them.
+Snoops and the L1 copies
+------------------------
+
+Every coherent ACE snoop probes every L1 in the cycle after its AC handshake, in parallel with the L2 lookup, when at least three of the four probe-table entries are free. The probe depends only on the snoop type, because the directory has not been read yet:
+
+.. list-table:: Early probes
+   :header-rows: 1
+
+   * - Snoop
+     - Probe
+   * - ReadUnique, CleanInvalid, MakeInvalid
+     - ``DZ_PRB_INVAL``
+   * - ReadShared, ReadClean, ReadNotSharedDirty
+     - ``DZ_PRB_SHARED``
+   * - ReadOnce, CleanShared
+     - ``DZ_PRB_CLEAN``
+
+An L1 can therefore be probed for a line that it does not hold, and it answers without data. A grant of the line made before the snoop has reached its decision is probed again.
+
+The snoop decides in main-pipe stage 2 from the tag, state and directory bits. It writes the new L2 state and directory in stage 3, as the snoop table gives for the L2's own state. When the directory lists no L1 that the snoop must reach (for ReadShared and CleanShared, and their relatives, an L1 that may hold the line Unique), the CR is made from the L2 copy alone. Otherwise the CR waits until each listed L1 has answered, and a snoop without an early probe sends its probes now:
+
+- If an L1 answers with data, the CR is the snoop table's entry for the line made dirty (UC read as UD, SC as SD), and CD carries the L1's data. A non-invalidating snoop leaves that data in the L2 line, in the state the table gives for the dirty line (for example SD after ReadShared and UC after CleanShared, where the data left with PassDirty).
+- If no L1 sends data, the CR and CD come from the L2 copy.
+- Error is set when the transferred data is poisoned: an uncorrectable ECC error in the L2 copy, or ``poison`` on the L1's answer. A line that stays in the L2 after a poisoned answer is held poisoned dirty.
+
+CR is therefore never sent before every byte it transfers has passed its ECC check and no L1 keeps a copy that the snoop removes.
+
+A snoop that meets another probe job of its line (a victim's, an acquire's, or another snoop's) waits for that job to end and is then sent through the main pipe once more. A snoop that needs probes while the probe table is full waits until it has room. Neither waits by retrying.
+
+With the L2 otherwise idle and every L1 answering within the assumed 3 cycles, CR follows the AC handshake within 8 cycles. An answer that takes longer delays the CR by as many cycles.
+
+Parts of this section are not built in the L2 yet: Clean, Flush and Inval, and UcRead and UcWrite, are answered with ``DZ_ERR_BUS`` and have no effect. The known issues list them.
 
 Ordering where requests meet
 ============================
@@ -604,9 +635,9 @@ Ordering where requests meet
    * - Secondary miss to a pending line
      - merged into the line's MSHR. A load waits for the fill, and a store waits in the store-merge buffer
    * - Misses when every MSHR is busy
-     - they wait in the replay queue. A freed MSHR wakes one waiter, and a woken request that does not allocate passes the wake-up on, so no waiter is left asleep while an MSHR is free
+     - they wait in the replay queue (in the L2, acquires in the acquire queue). A freed MSHR wakes one waiter, and a woken request that does not allocate passes the wake-up on, so no waiter is left asleep while an MSHR is free
    * - Miss when every way of its set is reserved or poisoned
-     - waits for a reservation to end. When every way is poisoned it is answered with ``DZ_ERR_ECC``
+     - waits for a reservation to end. When every way is poisoned it is answered with ``DZ_ERR_ECC`` (in the L2, a grant with the error and the full beat count, or an acknowledge for Zero). An L2 way also counts as taken while a probe job of its line is open, and an acquire whose victim is dirty waits for room in the eviction buffer
    * - Miss to a line in the eviction buffer
      - issued after that line's B
    * - Store, AMO or SC to a line being cleaned by WriteClean

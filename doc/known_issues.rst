@@ -25,11 +25,13 @@ Failing tests
 Not built or not measured
 =========================
 
-- L2: CBOs and NC accesses on the inner port are answered with ``DZ_ERR_BUS`` and have no effect. Early probes in the cycle after AC are not wired, so the 8-cycle CR figure is not met for lines an L1 holds. The whole-cache flush, scrubbing and logging of uncorrectable data errors are not built in the L2. A set whose ways are all poisoned or reserved retries instead of answering with an error. A freed MSHR wakes every waiter. The L2 has no top-level testbench beyond its smoke tests (``dv/unit/l2``), and the snoop CR latency of the L2 is not measured.
+- L2: CBOs and NC accesses on the inner port are answered with ``DZ_ERR_BUS`` and have no effect. The whole-cache flush, scrubbing, the write-back of corrected words, the invalidation of a clean line with an uncorrectable error and logging of data errors are not built in the L2. The L2 has no top-level testbench beyond its smoke tests (``dv/unit/l2``). The snoop CR latency of 8 cycles is measured only at the default build, with L1 answers whose last transfer comes 2 cycles after the probe (``l2_smoke_b1``). At build 5 a four-beat answer with data takes longer than the assumed 3 cycles, and CR comes 9 cycles after AC.
+- L2 snoops: no test injects a poisoned probe answer or an uncorrectable error in an L2 line that a snoop transfers, so Error on CR from either source is checked only by reading. No test fills the probe table so that a snoop waits for room. A snoop that meets an acquire's or a victim's probe job of its line waits for it, which the random snoop tests reach, but no test counts how often.
+- L2 acquires: no test makes every way of a set poisoned, so the ``DZ_ERR_ECC`` answer for that set is checked only by reading. The acquire queue's single free-MSHR wake-up is exercised by the random tests but not checked by a directed one.
 - L1: the scrubber, the prefetcher and the repair of an uncorrectable tag from the other copy are built as units but not connected as main-pipe sources. Corrected words are not written back. A clean line with an uncorrectable error is not invalidated. A release atomic does not return the bus-error report (only a fence does). A CBO_ZERO to a line held Shared uses CleanUnique instead of MakeUnique.
 - The core-port front end has two hazards found by reading, not yet tested: its separate NC load and store queues can reorder an NC load and a younger NC store, and a fence does not see an NC store still waiting in the front end.
 - The replay queue issues lowest entry first, so a ready request can be passed over without bound while lower entries keep reissuing (found by the formal replay proof's cover). The specification gives no bound.
-- Second review S2 and S6 in the L2 top: the probe table that reprobes a grant made after an early probe is built and unit-tested, but the L2 top sends no early probes yet (a snoop that needs a probe retries until the probe is answered), and no test checks that an L2 CR waits for the ECC check of the data it transfers.
+- Second review S2 in the L2 top: the probe table's reprobe of a grant made after an early probe is unit-tested, but the L2 tests do not force such a grant between the AC handshake and the snoop's decision. The probe table's unit test runs the early-probe mode without the stage-4 answer, which only the L2 tests reach.
 - Second review S3: a fill answered with PassDirty and an error installs the line poisoned (``top_s3_error_fill_dirty``, unit test ``mshr_*``), but a flush or clean of a poisoned line is not tested, because no test can make a line poisoned through the ports.
 - ECC at the top level: no test injects array errors through the ports, so correction, poisoned lines (design review R8 and S3) and the scrubber are tested only in the array unit tests.
 - Timing: after synthesis the L1 default build meets 2.5 ns by only 38 ps at the slow corner, without wires, on the path from the main tag RAM through the stage-2 decision into the bank write-queue drain (``make synth``, ``doc/timing.rst``). That path is expected to fail after placement and should be pipelined in the RTL.

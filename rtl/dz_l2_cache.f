@@ -35,6 +35,7 @@ rtl/inner/dz_inner_release.sv
 rtl/inner/dz_inner_probe.sv
 rtl/pipe/dz_pipe_snoop_resp.sv
 rtl/pipe/dz_pipe_l2_replay.sv
+rtl/pipe/dz_pipe_l2_snoop.sv
 rtl/pipe/dz_pipe_l2_main.sv
 rtl/top/dz_l2_cache.sv
 rtl/top/dz_l2_build.sv

@@ -20,18 +20,33 @@ module dz_inner_probe #(
     input dz_pkg::dz_prb_op_e pipe_op_i,
     input logic [OwnerBits-1:0] pipe_owner_i,
     input logic pipe_watch_i,  // probe later grants again
+    input logic pipe_snoop_i,  // owned by the snoop in pipe_owner_i until it closes the entry
     output logic [IdxBits-1:0] pipe_idx_o,
     // Early probes of an invalidating snoop, in the cycle of its AC handshake
     input logic early_valid_i,
     input logic [LineAddrBits-1:0] early_line_i,
     input logic [Ports-1:0] early_mask_i,  // all ones when not looked up
     input logic [OwnerBits-1:0] early_owner_i,
+    input dz_pkg::dz_prb_op_e early_op_i,
     output logic early_taken_o,
     output logic [IdxBits-1:0] early_idx_o,
     // The snoop has passed main-pipe stage 3
     input logic close_valid_i,
     input logic [OwnerBits-1:0] close_owner_i,
     input logic [Ports-1:0] close_mask_i,  // holders found in stage 3
+    input logic close_answer_i,  // the snoop is answered by the pipe or by the done output
+    input logic close_silent_i,  // the snoop needs nothing from the entry
+    input logic close_merge_i,  // L1 data stays in the L2 line under the snoop's state rule
+    input logic [3:0] close_snoop_i,
+    input logic [LineBits-1:0] close_data_i,  // L2 copy, for an answer without L1 data
+    input logic close_poison_i,
+    output logic close_done_o,  // every answer is in: the pipe answers now
+    output logic close_has_data_o,
+    output logic [LineBits-1:0] close_data_o,
+    output logic close_poison_o,
+    // Lines in main-pipe stages 1 and 2, whose decisions may still grant them
+    input logic [1:0] busy_valid_i,
+    input logic [LineAddrBits-1:0] busy_line_i[2],
     // Grant decisions of main-pipe stage 3, per L1
     input logic [Ports-1:0] gnt_valid_i,
     input logic [LineAddrBits-1:0] gnt_line_i[Ports],
@@ -52,6 +67,12 @@ module dz_inner_probe #(
     input logic [LineAddrBits-1:0] lk_line_i,
     output logic lk_hit_o,
     output logic [IdxBits-1:0] lk_idx_o,
+    input logic [OwnerBits-1:0] lk_owner_i,
+    input logic lk_snoop_i,
+    output logic lk_own_hit_o,  // the entry of this snoop, not yet closed
+    output logic [IdxBits-1:0] lk_own_idx_o,
+    output logic lk_other_hit_o,  // any other entry of the line
+    output logic [IdxBits-1:0] lk_other_idx_o,
     output logic [Entries-1:0] ent_valid_o,
     output logic [LineAddrBits-1:0] ent_line_o[Entries],
     // Completed probe jobs
@@ -59,7 +80,10 @@ module dz_inner_probe #(
     input logic done_ready_i,
     output logic [IdxBits-1:0] done_idx_o,
     output logic [OwnerBits-1:0] done_owner_o,
-    output logic done_early_o,
+    output logic done_early_o,  // the owning snoop waits for this entry
+    output logic done_silent_o,  // nothing to merge or answer
+    output logic done_merge_o,  // merge under the snoop's state rule
+    output logic [3:0] done_snoop_o,
     output logic [LineAddrBits-1:0] done_line_o,
     output logic done_has_data_o,
     output logic [LineBits-1:0] done_data_o,
@@ -95,8 +119,11 @@ module dz_inner_probe #(
   dz_prb_op_e op_q[Entries];
   logic [OwnerBits-1:0] owner_q[Entries];
   entry_mask_t watch_q;  // later grants of the line are probed again
-  entry_mask_t early_q;
-  entry_mask_t hold_q;  // early entry whose snoop has not passed stage 3
+  entry_mask_t early_q;  // owned by a snoop
+  entry_mask_t hold_q;  // owned entry whose snoop has not passed stage 3
+  entry_mask_t silent_q;
+  entry_mask_t merge_q;
+  logic [3:0] snoop_q[Entries];
   port_mask_t need_q[Entries];  // probe still to be sent
   port_mask_t wait_q[Entries];  // probe sent, answer not yet seen
   port_mask_t asked_q[Entries];
@@ -193,18 +220,31 @@ module dz_inner_probe #(
     end
   end
 
+  // PIPE HAZARD
+  // An operation in stage 1 or 2 read the directory before a probe allocated now, and may
+  // still grant the line, or grant an Upgrade without data on the strength of a copy that the
+  // probe would take. No probe of such a line leaves until the operation has reached stage 3,
+  // where a grant shows as unacknowledged.
+  function automatic logic line_busy(line_t line);
+    return (busy_valid_i[0] && (busy_line_i[0] == line)) ||
+        (busy_valid_i[1] && (busy_line_i[1] == line));
+  endfunction
+
   // EARLY PROBES
   // An early probe goes straight to the probe register of each free L1 channel, so it leaves
   // in the cycle after the AC handshake. A channel that is busy or blocked gets it later.
   port_mask_t             early_direct;
   port_mask_t             slot_free;
   logic       [Ports-1:0] prb_valid_q;
+  logic                   early_busy;
+
+  assign early_busy = line_busy(early_line_i);
 
   always_comb begin
     for (int unsigned port = 0; port < Ports; port++) begin
       slot_free[port] = !prb_valid_q[port] || prb_ready_i[port];
       early_direct[port] = early_alloc && early_mask_i[port] && slot_free[port] &&
-          !early_blocked[port] && ((early_same & wait_by_port[port]) == '0);
+          !early_blocked[port] && !early_busy && ((early_same & wait_by_port[port]) == '0);
     end
   end
 
@@ -222,7 +262,8 @@ module dz_inner_probe #(
     always_comb begin
       for (int unsigned entry = 0; entry < Entries; entry++) begin
         table_cand[port][entry] = valid_q[entry] && need_q[entry][port] &&
-            !blocked_q[entry][port] && !wait_q[entry][port] &&
+            !blocked_q[entry][port] && !gnt_hit[entry][port] && !wait_q[entry][port] &&
+            !line_busy(line_q[entry]) &&
             (((same_q[entry] & valid_q) & wait_by_port[port]) == '0);
       end
     end
@@ -259,7 +300,7 @@ module dz_inner_probe #(
       if (early_direct[port]) begin
         prb_q[port]      <= '0;
         prb_q[port].addr <= {early_line_i, OffsetBits'(0)};
-        prb_q[port].op   <= DZ_PRB_INVAL;
+        prb_q[port].op   <= early_op_i;
       end else if (table_load[port]) begin
         prb_q[port]      <= '0;
         prb_q[port].addr <= {line_q[table_idx[port]], OffsetBits'(0)};
@@ -302,12 +343,33 @@ module dz_inner_probe #(
   end
 
   // ENTRY UPDATES
-  logic close_hit[Entries];
+  // A snoop that closes its entry with every answer already in is answered by the pipe at
+  // once. The entry then ends, or stays only to merge L1 data into the line.
+  logic        close_hit    [Entries];
+  entry_mask_t close_idle;
+  entry_mask_t close_now;  // entry ends or turns into a merge at the close
+  entry_mask_t close_end;
 
   always_comb begin
+    close_done_o     = 1'b0;
+    close_has_data_o = 1'b0;
+    close_data_o     = '0;
+    close_poison_o   = 1'b0;
     for (int unsigned entry = 0; entry < Entries; entry++) begin
       close_hit[entry] = close_valid_i && valid_q[entry] && early_q[entry] && hold_q[entry] &&
           (owner_q[entry] == close_owner_i);
+      // Registered state only: an L1 that has answered every probe has no Put of the line left
+      close_idle[entry] = (need_q[entry] == '0) && (wait_q[entry] == '0) &&
+          ((close_mask_i & ~asked_q[entry]) == '0);
+      close_now[entry] = close_hit[entry] && close_answer_i && (close_silent_i || close_idle[entry]);
+      close_end[entry] = close_now[entry] &&
+          (close_silent_i ? close_idle[entry] : !(close_merge_i && has_data_q[entry]));
+      if (close_hit[entry] && close_answer_i && !close_silent_i && close_idle[entry]) begin
+        close_done_o     = 1'b1;
+        close_has_data_o = has_data_q[entry];
+        close_data_o     = data_q[entry];
+        close_poison_o   = poison_q[entry];
+      end
     end
   end
 
@@ -348,8 +410,10 @@ module dz_inner_probe #(
       for (int unsigned port = 0; port < Ports; port++) begin
         loaded[entry][port] = table_load[port] && table_pick[port][entry];
       end
-      regrant[entry] = (valid_q[entry] && watch_q[entry]) ? gnt_hit[entry] : '0;
-      added[entry]   = close_hit[entry] ? (close_mask_i & ~asked_q[entry]) : '0;
+      regrant[entry] = (valid_q[entry] && watch_q[entry] && !(close_hit[entry] && close_answer_i)) ?
+          gnt_hit[entry] : '0;
+      added[entry] = (close_hit[entry] && !(close_answer_i && close_silent_i)) ?
+          (close_mask_i & ~asked_q[entry]) : '0;
       links[entry]   = same_q[entry];
       if (pipe_alloc) begin
         links[entry] = (links[entry] & ~pipe_pick) | (pipe_same[entry] ? pipe_pick : '0);
@@ -357,7 +421,7 @@ module dz_inner_probe #(
       if (early_alloc) begin
         links[entry] = (links[entry] & ~early_pick) | (early_same[entry] ? early_pick : '0);
       end
-      if (done_fire && done_pick[entry]) begin
+      if ((done_fire && done_pick[entry]) || close_end[entry]) begin
         valid_d[entry] = 1'b0;
       end
     end
@@ -371,6 +435,8 @@ module dz_inner_probe #(
       watch_q      <= '0;
       early_q      <= '0;
       hold_q       <= '0;
+      silent_q     <= '0;
+      merge_q      <= '0;
       has_data_q   <= '0;
       poison_q     <= '0;
       pipe_ready_q <= 1'b0;
@@ -386,8 +452,10 @@ module dz_inner_probe #(
       for (int unsigned entry = 0; entry < Entries; entry++) begin
         if (pipe_alloc && pipe_pick[entry]) begin
           watch_q[entry]    <= pipe_watch_i;
-          early_q[entry]    <= 1'b0;
-          hold_q[entry]     <= 1'b0;
+          early_q[entry]    <= pipe_snoop_i;
+          hold_q[entry]     <= pipe_snoop_i;
+          silent_q[entry]   <= 1'b0;
+          merge_q[entry]    <= 1'b0;
           need_q[entry]     <= pipe_mask_i;
           wait_q[entry]     <= '0;
           asked_q[entry]    <= '0;
@@ -399,6 +467,8 @@ module dz_inner_probe #(
           watch_q[entry]    <= 1'b1;
           early_q[entry]    <= 1'b1;
           hold_q[entry]     <= 1'b1;
+          silent_q[entry]   <= 1'b0;
+          merge_q[entry]    <= 1'b0;
           need_q[entry]     <= early_mask_i & ~early_direct;
           wait_q[entry]     <= early_direct;
           asked_q[entry]    <= early_direct;
@@ -414,6 +484,17 @@ module dz_inner_probe #(
           same_q[entry]    <= links[entry];
           if (close_hit[entry]) begin
             hold_q[entry] <= 1'b0;
+            if (close_answer_i) begin
+              watch_q[entry] <= 1'b0;
+              merge_q[entry] <= close_merge_i && !close_silent_i;
+              if (close_now[entry]) begin
+                early_q[entry]  <= 1'b0;
+                silent_q[entry] <= close_silent_i;
+              end
+            end
+          end
+          if (close_hit[entry] && close_answer_i && !close_now[entry] && !has_data_q[entry]) begin
+            poison_q[entry] <= close_poison_i;
           end
           if (data_match[entry] != '0) begin
             has_data_q[entry] <= 1'b1;
@@ -435,6 +516,7 @@ module dz_inner_probe #(
         line_q[entry]  <= pipe_line_i;
         op_q[entry]    <= pipe_op_i;
         owner_q[entry] <= pipe_owner_i;
+        snoop_q[entry] <= '0;
         for (int unsigned port = 0; port < Ports; port++) begin
           if (pipe_put[port]) begin
             data_q[entry] <= rel_data_i[port];
@@ -442,14 +524,22 @@ module dz_inner_probe #(
         end
       end else if (early_alloc && early_pick[entry]) begin
         line_q[entry]  <= early_line_i;
-        op_q[entry]    <= DZ_PRB_INVAL;
+        op_q[entry]    <= early_op_i;
         owner_q[entry] <= early_owner_i;
+        snoop_q[entry] <= '0;
         for (int unsigned port = 0; port < Ports; port++) begin
           if (early_put[port]) begin
             data_q[entry] <= rel_data_i[port];
           end
         end
       end else begin
+        if (close_hit[entry]) begin
+          snoop_q[entry] <= close_snoop_i;
+        end
+        // The L2 copy stands in until an L1 sends newer data
+        if (close_hit[entry] && close_answer_i && !close_now[entry] && !has_data_q[entry]) begin
+          data_q[entry] <= close_data_i;
+        end
         for (int unsigned port = 0; port < Ports; port++) begin
           if (data_match[entry][port]) begin
             data_q[entry] <= rel_data_i[port];
@@ -477,10 +567,40 @@ module dz_inner_probe #(
       .valid_o (lk_hit_o)
   );
 
+  entry_mask_t lk_own;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < Entries; entry++) begin
+      lk_own[entry] = lk_snoop_i && lk_match[entry] && early_q[entry] && hold_q[entry] &&
+          (owner_q[entry] == lk_owner_i);
+    end
+  end
+
+  dz_find_first #(
+      .N(Entries)
+  ) u_lk_own (
+      .in_i    (lk_own),
+      .onehot_o(),
+      .index_o (lk_own_idx_o),
+      .valid_o (lk_own_hit_o)
+  );
+
+  dz_find_first #(
+      .N(Entries)
+  ) u_lk_other (
+      .in_i    (lk_match & ~lk_own),
+      .onehot_o(),
+      .index_o (lk_other_idx_o),
+      .valid_o (lk_other_hit_o)
+  );
+
   assign ent_valid_o     = valid_q;
   assign ent_line_o      = line_q;
   assign done_owner_o    = owner_q[done_idx_o];
   assign done_early_o    = early_q[done_idx_o];
+  assign done_silent_o   = silent_q[done_idx_o];
+  assign done_merge_o    = merge_q[done_idx_o];
+  assign done_snoop_o    = snoop_q[done_idx_o];
   assign done_line_o     = line_q[done_idx_o];
   assign done_has_data_o = has_data_q[done_idx_o];
   assign done_data_o     = data_q[done_idx_o];

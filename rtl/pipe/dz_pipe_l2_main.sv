@@ -20,7 +20,6 @@ module dz_pipe_l2_main #(
     localparam int unsigned     EvictBits    = dz_pkg::dz_log2(Cfg.evict_entries),
     localparam int unsigned     EvictCount   = $clog2(Cfg.evict_entries + 1),
     localparam int unsigned     SlotBits     = dz_pkg::dz_log2(Cfg.snoop_entries),
-    localparam int unsigned     Slots        = Cfg.snoop_entries,
     localparam int unsigned     RqBits       = dz_pkg::dz_log2(Cfg.replay_entries),
     localparam int unsigned     ProbeBits    = dz_pkg::dz_log2(ProbeEntries),
     localparam int unsigned     CoreTag      = Cfg.core_tag_bits,
@@ -58,6 +57,11 @@ module dz_pipe_l2_main #(
     input logic pd_has_data_i,
     input logic [LineBits-1:0] pd_data_i,
     input logic pd_poison_i,
+    input logic [SlotBits-1:0] pd_owner_i,
+    input logic pd_early_i,  // its snoop waits for the answers
+    input logic pd_silent_i,
+    input logic pd_merge_i,
+    input logic [3:0] pd_snoop_i,
     output logic pd_wake_o,
     output logic [ProbeBits-1:0] pd_wake_idx_o,
     // Puts from the release buffers
@@ -101,10 +105,31 @@ module dz_pipe_l2_main #(
     output logic [LineAddr-1:0] prb_line_o,
     output logic [Ports-1:0] prb_mask_o,
     output dz_pkg::dz_prb_op_e prb_op_o,
+    output logic prb_snoop_o,
+    output logic [SlotBits-1:0] prb_owner_o,
     input logic [ProbeBits-1:0] prb_idx_i,
+    output logic [1:0] prb_busy_valid_o,
+    output logic [LineAddr-1:0] prb_busy_line_o[2],
     output logic [LineAddr-1:0] prb_lk_line_o,
     input logic prb_lk_hit_i,
     input logic [ProbeBits-1:0] prb_lk_idx_i,
+    output logic [SlotBits-1:0] prb_lk_owner_o,
+    output logic prb_lk_snoop_o,
+    input logic prb_lk_own_hit_i,
+    input logic prb_lk_other_hit_i,
+    input logic [ProbeBits-1:0] prb_lk_other_idx_i,
+    output logic prb_close_valid_o,
+    output logic [SlotBits-1:0] prb_close_owner_o,
+    output logic [Ports-1:0] prb_close_mask_o,
+    output logic prb_close_silent_o,
+    output logic prb_close_merge_o,
+    output logic [3:0] prb_close_snoop_o,
+    output logic [LineBits-1:0] prb_close_data_o,
+    output logic prb_close_poison_o,
+    input logic prb_close_done_i,
+    input logic prb_close_has_data_i,
+    input logic [LineBits-1:0] prb_close_data_i,
+    input logic prb_close_poison_i,
     input logic [ProbeEntries-1:0] prb_ent_valid_i,
     input logic [LineAddr-1:0] prb_ent_line_i[ProbeEntries],
     // Tag array
@@ -197,6 +222,7 @@ module dz_pipe_l2_main #(
   localparam int unsigned GntDepth = 4;  // grant queue entries of each inner port
   localparam int unsigned CreditBits = $clog2(GntDepth + 1);
   localparam logic [2:0] CondProbe = DZ_RQ_WAY;
+  localparam logic [2:0] CondWay = 3'd6;  // as in dz_pipe_l2_replay
 
   typedef enum logic [2:0] {
     OP_INSTALL = 3'd0,
@@ -221,6 +247,7 @@ module dz_pipe_l2_main #(
     dz_rel_op_e          rel_op;
     logic                has_data;
     logic                poison;
+    logic                snoop_rule;  // merge: new state from the snoop that took the data
   } op_t;
 
   // MSHR WAITERS
@@ -305,7 +332,16 @@ module dz_pipe_l2_main #(
       inst_line_i[SetBits-1:0]
   ) && port_ok_o[inst_src] && (writer_ok || !inst_writes);
   assign snp_ok = snp_valid_i && !set_busy(snp_line_i[SetBits-1:0]);
-  assign pd_ok = pd_valid_i && !set_busy(pd_line_i[SetBits-1:0]) && writer_ok;
+  // Finished probe jobs with nothing to write are taken without a pipe operation
+  logic pd_direct;
+  logic pd_free;
+  logic pd_merge_take;
+  logic pd_direct_take;
+
+  assign pd_direct = pd_silent_i || (pd_early_i && !(pd_has_data_i && pd_merge_i));
+  assign pd_direct_take = pd_valid_i && pd_direct && (pd_silent_i || pd_free);
+  assign pd_ok = pd_valid_i && !pd_direct && (!pd_early_i || pd_free) &&
+                 !set_busy(pd_line_i[SetBits-1:0]) && writer_ok;
   assign put_ok = put_any && !set_busy(
       put_line_i[put_idx][SetBits-1:0]
   ) && (writer_ok || !put_writes);
@@ -318,9 +354,9 @@ module dz_pipe_l2_main #(
   logic s0_writes;
 
   always_comb begin
-    inst_ready_o = 1'b0;
-    snp_ready_o  = 1'b0;
-    pd_ready_o   = 1'b0;
+    inst_ready_o  = 1'b0;
+    snp_ready_o   = 1'b0;
+    pd_merge_take = 1'b0;
     put_ready_o  = '0;
     acq_ready_o  = 1'b0;
     credit_take  = '0;
@@ -347,12 +383,14 @@ module dz_pipe_l2_main #(
       s0_op.idx   = IdxBits'(snp_slot_i);
       s0_op.snoop = snp_type_i;
     end else if (pd_ok) begin
-      pd_ready_o     = 1'b1;
-      s0_op.kind     = OP_MERGE;
-      s0_op.line     = pd_line_i;
-      s0_op.idx      = IdxBits'(pd_idx_i);
-      s0_op.has_data = pd_has_data_i;
-      s0_op.poison   = pd_poison_i;
+      pd_merge_take    = 1'b1;
+      s0_op.kind       = OP_MERGE;
+      s0_op.line       = pd_line_i;
+      s0_op.idx        = IdxBits'(pd_idx_i);
+      s0_op.has_data   = pd_has_data_i;
+      s0_op.poison     = pd_poison_i;
+      s0_op.snoop      = pd_snoop_i;
+      s0_op.snoop_rule = pd_merge_i;
       s0_writes      = 1'b1;
     end else if (put_ok) begin
       put_ready_o    = put_pick;
@@ -383,7 +421,7 @@ module dz_pipe_l2_main #(
 
   always_ff @(posedge clk_i) begin
     if (s0_valid && s0_writes) begin
-      wdata_q <= pd_ready_o ? pd_data_i : put_data_i[put_idx];
+      wdata_q <= pd_merge_take ? pd_data_i : put_data_i[put_idx];
     end
   end
 
@@ -428,6 +466,10 @@ module dz_pipe_l2_main #(
   assign ev_lk_line_o     = s1_op_q.line;
   assign rack_pend_line_o = s1_op_q.line;
   assign prb_lk_line_o    = s1_op_q.line;
+  assign prb_busy_valid_o = {s2_valid_q, s1_valid_q};
+  assign prb_busy_line_o  = '{s1_op_q.line, s2_op_q.line};
+  assign prb_lk_owner_o   = SlotBits'(s1_op_q.idx);
+  assign prb_lk_snoop_o   = s1_op_q.kind == OP_SNOOP;
 
   // Stage-3 results of this cycle, replayed over the stage-2 read
   logic                      s3_tag_wr;
@@ -454,6 +496,9 @@ module dz_pipe_l2_main #(
   logic                      s2_rack_hit_q;
   logic                      s2_prb_hit_q;
   logic      [ProbeBits-1:0] s2_prb_idx_q;
+  logic                      s2_prb_own_q;
+  logic                      s2_prb_other_q;
+  logic      [ProbeBits-1:0] s2_prb_other_idx_q;
   logic                      s2_collide_q;  // line leaving for, or entering, a table this cycle
   logic                      s2_byp_tag_q;
   logic      [  WayBits-1:0] s2_byp_way_q;
@@ -483,6 +528,9 @@ module dz_pipe_l2_main #(
       s2_rack_hit_q      <= 1'b0;
       s2_prb_hit_q       <= 1'b0;
       s2_prb_idx_q       <= '0;
+      s2_prb_own_q       <= 1'b0;
+      s2_prb_other_q     <= 1'b0;
+      s2_prb_other_idx_q <= '0;
       s2_collide_q       <= 1'b0;
       s2_byp_tag_q       <= 1'b0;
       s2_byp_way_q       <= '0;
@@ -502,6 +550,9 @@ module dz_pipe_l2_main #(
       s2_rack_hit_q      <= rack_pend_hit_i;
       s2_prb_hit_q       <= prb_lk_hit_i;
       s2_prb_idx_q       <= prb_lk_idx_i;
+      s2_prb_own_q       <= prb_lk_own_hit_i;
+      s2_prb_other_q     <= prb_lk_other_hit_i;
+      s2_prb_other_idx_q <= prb_lk_other_idx_i;
       s2_collide_q       <= s1_collide;
       s2_byp_tag_q       <= s3_tag_wr && (s3_set == s1_set);
       s2_byp_way_q       <= s3_tag_way;
@@ -625,6 +676,15 @@ module dz_pipe_l2_main #(
       .victim_valid_o(s2_plru_any)
   );
 
+  logic s2_all_poisoned;
+
+  always_comb begin
+    s2_all_poisoned = 1'b1;
+    for (int unsigned way = 0; way < Ways; way++) begin
+      s2_all_poisoned &= (s2_states[way] == DZ_STATE_PD) || s2_ue[way];
+    end
+  end
+
   assign s2_victim_way   = s2_invalid_any ? s2_invalid_way : s2_plru_way;
   assign s2_victim_any   = s2_invalid_any || s2_plru_any;
   assign s2_victim_state = s2_states[s2_victim_way];
@@ -659,6 +719,27 @@ module dz_pipe_l2_main #(
       .state_o(s2_ev_next)
   );
 
+  // The same snoop on the line made dirty by an L1's data: the answer when a probed L1 sends
+  // data, and the state a merge of that data writes
+  logic [4:0] s2_snp_cr_dirty;
+  dz_state_e  s2_snp_state_dirty;
+  dz_state_e  s2_hit_dirty;
+
+  always_comb begin
+    case (s2_hit_state)
+      DZ_STATE_UC: s2_hit_dirty = DZ_STATE_UD;
+      DZ_STATE_SC: s2_hit_dirty = DZ_STATE_SD;
+      default:     s2_hit_dirty = s2_hit_state;
+    endcase
+  end
+
+  dz_pipe_snoop_resp u_snoop_dirty (
+      .snoop_i(s2_op_q.snoop),
+      .state_i(s2_hit_dirty),
+      .cr_o   (s2_snp_cr_dirty),
+      .state_o(s2_snp_state_dirty)
+  );
+
   // Directory decision of the operation
   dz_dir_req_e               s2_dir_req;
   logic        [DirBits-1:0] s2_dir_in;
@@ -690,12 +771,6 @@ module dz_pipe_l2_main #(
     end
   end
 
-  // Snoops that only clean an L1 copy probe once, or the probe would repeat forever
-  logic [Slots-1:0] snp_probed_q;
-  logic             s2_snp_probed;
-
-  assign s2_snp_probed = snp_probed_q[SlotBits'(s2_op_q.idx)];
-
   always_comb begin
     s2_dir_req   = DZ_DIR_NONE;
     s2_dir_in    = s2_hit_dir;
@@ -709,12 +784,7 @@ module dz_pipe_l2_main #(
       end
       OP_ACQ:  s2_dir_req = acq_dir_req(s2_op_q.acq_op);
       OP_PUT:  s2_dir_req = DZ_DIR_PUT;
-      OP_SNOOP: begin
-        s2_dir_req = dz_dir_snoop_kind(s2_op_q.snoop);
-        if ((s2_dir_req == DZ_DIR_SNP_CLEAN) && s2_snp_probed) begin
-          s2_dir_req = DZ_DIR_NONE;
-        end
-      end
+      OP_SNOOP: s2_dir_req = dz_dir_snoop_kind(s2_op_q.snoop);
       default: s2_dir_req = DZ_DIR_NONE;
     endcase
   end
@@ -783,7 +853,14 @@ module dz_pipe_l2_main #(
     logic                prb_alloc;
     logic [Ports-1:0]    prb_mask;
     dz_prb_op_e          prb_op;
-    logic                snp_probed;
+    logic                prb_snoop;
+    logic                snp_wait;     // answered when the snoop's probe job has its answers
+    logic                snp_park;     // answered with a retry once a probe job ends
+    logic                snp_park_any;
+    logic [ProbeBits-1:0] snp_park_idx;
+    logic                snp_close;    // the snoop's early probe job needs nothing from it
+    logic                snp_merge;    // L1 data stays in the line after the snoop
+    logic [4:0]          snp_cr_dirty;
     logic                grant;
     dz_gnt_op_e          gnt_op;
     dz_grant_e           gnt_grant;
@@ -889,11 +966,19 @@ module dz_pipe_l2_main #(
 
       OP_SNOOP: begin
         s2_dec.rq_done = 1'b0;
-        if (s2_collide_q || s2_prb_hit_q) begin
-          s2_dec.retry = 1'b1;
+        s2_dec.snp_close = s2_prb_own_q;
+        if (s2_collide_q) begin
+          s2_dec.retry     = 1'b1;
+          s2_dec.snp_close = 1'b0;
+        end else if (s2_prb_other_q) begin
+          // Another probe job of the line goes first, and its data may land in the line
+          s2_dec.snp_park     = 1'b1;
+          s2_dec.snp_park_idx = s2_prb_other_idx_q;
+          s2_dec.snp_close    = 1'b0;
         end else if (s2_ev_hit_q) begin
           if (s2_ev_committed_q) begin
-            s2_dec.retry = 1'b1;
+            s2_dec.retry     = 1'b1;
+            s2_dec.snp_close = 1'b0;
           end else begin
             s2_dec.snp_cr         = s2_ev_cr;
             s2_dec.snp_from_evict = 1'b1;
@@ -911,17 +996,33 @@ module dz_pipe_l2_main #(
           end
         end else if (s2_rack_hit_q ||
                      (s2_mshr_hit_q && (mshr_ent_phase_i[s2_mshr_idx_q] >= DZ_MSHR_FIRST_BEAT))) begin
-          s2_dec.retry = 1'b1;
-        end else if (s2_hit && (s2_dir_probe != '0)) begin
-          // The L1 copies are probed first, and the snoop is answered when it comes back
-          s2_dec = probe_then_wait(s2_dec, s2_hit_way, s2_dir_probe, s2_dir_probe_op);
-          s2_dec.snp_probed = s2_dec.prb_alloc;
+          s2_dec.retry     = 1'b1;
+          s2_dec.snp_close = 1'b0;
+        end else if (s2_hit && (s2_dir_probe != '0) && !s2_prb_own_q && !prb_ready_i) begin
+          s2_dec.snp_park     = 1'b1;
+          s2_dec.snp_park_any = 1'b1;
         end else if (s2_hit) begin
-          s2_dec.tag_wr    = (s2_snp_state != s2_hit_state);
+          s2_dec.tag_wr    = (s2_snp_state != s2_hit_state) || (s2_dir_probe != '0);
           s2_dec.tag_way   = s2_hit_way;
           s2_dec.tag_state = s2_snp_state;
           s2_dec.tag_dir   = (s2_snp_state == DZ_STATE_I) ? '0 : s2_hit_dir;
           s2_dec.data_rd   = s2_snp_cr[CrDataTransfer];
+          if ((s2_dir_probe != '0) || s2_prb_own_q) begin
+            // The state changes now and the answer waits for the L1s, whose dirty data, if
+            // any, is newer than the line read here. The early probe job may hold such data
+            // even when the directory lists no L1 any more, because an acquire's probe took
+            // the line from the L1 after the early answer. A snoop without an early probe job
+            // opens one now.
+            s2_dec.tag_dir      = (s2_snp_state == DZ_STATE_I) ? '0 : s2_dir_next;
+            s2_dec.snp_wait     = 1'b1;
+            s2_dec.snp_close    = 1'b0;
+            s2_dec.snp_merge    = s2_snp_state != DZ_STATE_I;
+            s2_dec.snp_cr_dirty = s2_snp_cr_dirty;
+            s2_dec.prb_mask     = s2_dir_probe;
+            s2_dec.prb_op       = s2_dir_probe_op;
+            s2_dec.prb_alloc    = !s2_prb_own_q;
+            s2_dec.prb_snoop    = 1'b1;
+          end
           // An invalidated Shared copy under a pending upgrade must be fetched again
           if (s2_mshr_hit_q && (s2_snp_state == DZ_STATE_I)) begin
             s2_dec.mshr_cmd = 1'b1;
@@ -939,6 +1040,9 @@ module dz_pipe_l2_main #(
           s2_dec.tag_dir = s2_hit_dir;
           s2_dec.tag_state = s2_op_q.poison ? DZ_STATE_PD :
               dz_state_unique(s2_hit_state) ? DZ_STATE_UD : DZ_STATE_SD;
+          if (s2_op_q.snoop_rule && !s2_op_q.poison && (s2_snp_state_dirty != DZ_STATE_I)) begin
+            s2_dec.tag_state = s2_snp_state_dirty;
+          end
           s2_dec.data_wr = 1'b1;
           s2_dec.data_way = s2_hit_way;
         end
@@ -1003,15 +1107,22 @@ module dz_pipe_l2_main #(
             s2_dec = grant_hit(s2_dec, s2_hit_way, s2_hit_state, s2_dir_data, s2_dir_grant);
             s2_dec.rq_done = 1'b1;
           end
+        end else if (s2_all_poisoned) begin
+          // The lost line may be the one asked for, and it may have been dirty
+          s2_dec.rq_done   = 1'b1;
+          s2_dec.grant     = 1'b1;
+          s2_dec.gnt_op    = (s2_op_q.acq_op == DZ_ACQ_ZERO) ? DZ_GNT_ACK : DZ_GNT_DATA;
+          s2_dec.gnt_err   = DZ_ERR_ECC;
+          s2_dec.gnt_track = 1'b1;
         end else if (!s2_mshr_free) begin
           s2_dec.rq_cond = DZ_RQ_ANY_MSHR;
         end else if (!s2_victim_any) begin
-          s2_dec.retry = 1'b1;
+          s2_dec.rq_cond = CondWay;
         end else if (s2_victim_held != '0) begin
           // Back-invalidate the victim's L1 copies before it may leave
           s2_dec = probe_then_wait(s2_dec, s2_victim_way, s2_victim_held, DZ_PRB_INVAL);
         end else if ((s2_victim_state != DZ_STATE_I) && !s2_ev_free) begin
-          s2_dec.retry = 1'b1;
+          s2_dec.rq_cond = CondWay;
         end else begin
           s2_dec.mshr_cmd = 1'b1;
           s2_dec.mshr_op = DZ_MSHR_CMD_ALLOC;
@@ -1116,15 +1227,8 @@ module dz_pipe_l2_main #(
   assign prb_line_o  = {s3_dec_q.tag_value, s3_set};
   assign prb_mask_o  = s3_dec_q.prb_mask;
   assign prb_op_o    = s3_dec_q.prb_op;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      snp_probed_q <= '0;
-    end else if (s3_valid_q && (s3_op_q.kind == OP_SNOOP)) begin
-      snp_probed_q[SlotBits'(s3_op_q.idx)] <= s3_dec_q.snp_probed ||
-          (s3_dec_q.retry && snp_probed_q[SlotBits'(s3_op_q.idx)]);
-    end
-  end
+  assign prb_snoop_o = s3_dec_q.prb_snoop;
+  assign prb_owner_o = SlotBits'(s3_op_q.idx);
 
   // Eviction entries seen by snoops, before their commit
   assign ev_snp_valid_o = s3_valid_q && s3_dec_q.ev_snp;
@@ -1186,6 +1290,12 @@ module dz_pipe_l2_main #(
   logic                       s4_from_evict_q;
   logic        [LineBits-1:0] s4_ev_data_q;
   dz_state_e                  s4_victim_state_q;
+  logic                       s4_wait_q;
+  logic                       s4_close_q;
+  logic                       s4_merge_q;
+  logic        [         3:0] s4_snoop_q;
+  logic        [   Ports-1:0] s4_prb_mask_q;
+  logic        [         4:0] s4_cr_dirty_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -1198,6 +1308,12 @@ module dz_pipe_l2_main #(
       s4_victim_q       <= 1'b0;
       s4_victim_line_q  <= '0;
       s4_victim_state_q <= DZ_STATE_I;
+      s4_wait_q         <= 1'b0;
+      s4_close_q        <= 1'b0;
+      s4_merge_q        <= 1'b0;
+      s4_snoop_q        <= '0;
+      s4_prb_mask_q     <= '0;
+      s4_cr_dirty_q     <= '0;
     end else begin
       s4_gnt_q.grant     <= s3_valid_q && s3_dec_q.grant;
       s4_gnt_q.src       <= s3_op_q.src;
@@ -1207,7 +1323,13 @@ module dz_pipe_l2_main #(
       s4_gnt_q.gnt_err   <= s3_dec_q.gnt_err;
       s4_gnt_q.gnt_track <= s3_dec_q.gnt_track;
       s4_gnt_q.data_rd   <= s3_dec_q.data_rd;
-      s4_snp_q           <= s3_valid_q && (s3_op_q.kind == OP_SNOOP);
+      s4_snp_q           <= s3_valid_q && (s3_op_q.kind == OP_SNOOP) && !s3_dec_q.snp_park;
+      s4_wait_q          <= s3_dec_q.snp_wait;
+      s4_close_q         <= s3_dec_q.snp_close;
+      s4_merge_q         <= s3_dec_q.snp_merge;
+      s4_snoop_q         <= s3_op_q.snoop;
+      s4_prb_mask_q      <= s3_dec_q.prb_mask;
+      s4_cr_dirty_q      <= s3_dec_q.snp_cr_dirty;
       s4_slot_q          <= SlotBits'(s3_op_q.idx);
       s4_retry_q         <= s3_dec_q.retry;
       s4_cr_q            <= s3_dec_q.snp_cr;
@@ -1224,18 +1346,82 @@ module dz_pipe_l2_main #(
     end
   end
 
-  // Snoop response, CD data from the array or the eviction entry
-  assign snp_rsp_valid_o = s4_snp_q;
-  assign snp_rsp_slot_o  = s4_slot_q;
-  assign snp_rsp_retry_o = s4_retry_q;
-  assign snp_rsp_data_o  = s4_from_evict_q ? s4_ev_data_q : data_rd_data_i;
+  // SNOOP ANSWERS
+  // A snoop that waits for its probe job closes it now with the line read here. When every
+  // L1 has answered already, the answer leaves at once with the newest data.
+  logic                s4_poison;
+  logic                s4_rsp_valid;
+  logic [         4:0] s4_rsp_cr;
+  logic [LineBits-1:0] s4_rsp_data;
+  logic                s4_wait_more;
+
+  assign s4_poison          = !s4_from_evict_q && (data_rd_poison_i != '0);
+  assign prb_close_valid_o  = s4_snp_q && (s4_wait_q || s4_close_q);
+  assign prb_close_owner_o  = SlotBits'(s4_slot_q);
+  assign prb_close_mask_o   = s4_prb_mask_q;
+  assign prb_close_silent_o = s4_close_q;
+  assign prb_close_merge_o  = s4_merge_q;
+  assign prb_close_snoop_o  = s4_snoop_q;
+  assign prb_close_data_o   = data_rd_data_i;
+  assign prb_close_poison_o = s4_poison && s4_cr_q[CrDataTransfer];
+
+  assign s4_wait_more = s4_snp_q && s4_wait_q && !prb_close_done_i;
+  assign s4_rsp_valid = s4_snp_q && !s4_wait_more;
 
   always_comb begin
-    snp_rsp_cr_o = s4_cr_q;
-    if (!s4_from_evict_q && (s4_cr_q[CrDataTransfer]) && (data_rd_poison_i != '0)) begin
-      snp_rsp_cr_o[CrError] = 1'b1;
+    s4_rsp_cr   = s4_cr_q;
+    s4_rsp_data = s4_from_evict_q ? s4_ev_data_q : data_rd_data_i;
+    if (s4_cr_q[CrDataTransfer] && s4_poison) begin
+      s4_rsp_cr[CrError] = 1'b1;
+    end
+    if (s4_wait_q && prb_close_has_data_i) begin
+      s4_rsp_cr   = s4_cr_dirty_q;
+      s4_rsp_data = prb_close_data_i;
+      if (s4_cr_dirty_q[CrDataTransfer] && prb_close_poison_i) begin
+        s4_rsp_cr[CrError] = 1'b1;
+      end
     end
   end
+
+  logic pd_answer;
+
+  assign pd_answer = pd_valid_i && pd_ready_o && pd_early_i && !pd_silent_i;
+
+  dz_pipe_l2_snoop #(
+      .Cfg         (Cfg),
+      .ProbeEntries(ProbeEntries)
+  ) u_snoop_answer (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .s4_valid_i     (s4_rsp_valid),
+      .s4_slot_i      (s4_slot_q),
+      .s4_retry_i     (s4_retry_q),
+      .s4_cr_i        (s4_rsp_cr),
+      .s4_data_i      (s4_rsp_data),
+      .wait_valid_i   (s4_wait_more),
+      .wait_slot_i    (s4_slot_q),
+      .wait_cr_clean_i(s4_cr_q),
+      .wait_cr_dirty_i(s4_cr_dirty_q),
+      .park_valid_i   (s3_valid_q && (s3_op_q.kind == OP_SNOOP) && s3_dec_q.snp_park),
+      .park_slot_i    (SlotBits'(s3_op_q.idx)),
+      .park_any_i     (s3_dec_q.snp_park_any),
+      .park_idx_i     (s3_dec_q.snp_park_idx),
+      .prb_ent_valid_i(prb_ent_valid_i),
+      .prb_room_i     (prb_ready_i),
+      .pd_fire_i      (pd_valid_i && pd_ready_o),
+      .pd_idx_i       (pd_idx_i),
+      .pd_answer_i    (pd_answer),
+      .pd_owner_i     (pd_owner_i),
+      .pd_has_data_i  (pd_has_data_i),
+      .pd_data_i      (pd_data_i),
+      .pd_poison_i    (pd_poison_i),
+      .pd_free_o      (pd_free),
+      .rsp_valid_o    (snp_rsp_valid_o),
+      .rsp_slot_o     (snp_rsp_slot_o),
+      .rsp_retry_o    (snp_rsp_retry_o),
+      .rsp_cr_o       (snp_rsp_cr_o),
+      .rsp_data_o     (snp_rsp_data_o)
+  );
 
   // Victim to the eviction buffer; a clean victim is dropped when Evict messages are off
   assign ev_alloc_valid_o = s4_victim_q && (dz_state_dirty(s4_victim_state_q) || evict_notify_i);
@@ -1287,8 +1473,9 @@ module dz_pipe_l2_main #(
   assign gnt_track_o = ho_gnt_q.gnt_track;
   assign gnt_data_o = ho_data_q;
 
-  // Probe jobs done: waiters of the job are woken as its merge enters the pipe
-  assign pd_wake_o = pd_ready_o;
+  // Probe jobs done: waiters of the job are woken as it leaves the probe table
+  assign pd_ready_o = pd_merge_take || pd_direct_take;
+  assign pd_wake_o = pd_valid_i && pd_ready_o;
   assign pd_wake_idx_o = pd_idx_i;
 
   assign pipe_snoop_valid_o = {

@@ -37,6 +37,8 @@ module dz_pipe_l2_replay #(
     input logic mshr_done_valid_i,
     input logic [MshrBits-1:0] mshr_done_idx_i,
     input logic [Mshrs-1:0] mshr_valid_i,
+    input logic mshr_wake_any_i,  // a fill install entered stage 0
+    input logic mshr_avail_i,  // the MSHR file has a free entry
     input logic ev_done_valid_i,
     input logic [EvictBits-1:0] ev_done_idx_i,
     input logic [Evicts-1:0] ev_valid_i,
@@ -49,8 +51,10 @@ module dz_pipe_l2_replay #(
   import dz_pkg::*;
   import dz_pipe_pkg::*;
 
-  // Wait conditions of the L2: the replay encodings, with the probe table in place of a way
+  // Wait conditions of the L2: the replay encodings, with the probe table in place of a way,
+  // and a way of the set in an encoding of its own
   localparam logic [2:0] CondProbe = DZ_RQ_WAY;
+  localparam logic [2:0] CondWay = 3'd6;
 
   typedef enum logic [1:0] {
     ENT_FREE  = 2'd0,
@@ -121,10 +125,52 @@ module dz_pipe_l2_replay #(
   logic                       free_any;
   logic       [EntryBits-1:0] ready_idx;
   logic                       ready_any;
-  logic                       mshr_freed;
+  logic       [  Entries-1:0] token_q;  // woken for a free MSHR, outcome not yet back
 
-  // Any MSHR freed wakes every request that waits for one; those that lose wait again
-  assign mshr_freed = mshr_done_valid_i;
+  // FREE-MSHR WAKE-UPS
+  // An install wakes one waiter for a free MSHR as it enters stage 0. Besides, while an MSHR
+  // is free and no woken waiter is unresolved, the first waiter is woken, so a wake-up taken
+  // by a request that did not allocate passes on to the next one.
+  logic [Entries-1:0] any_wait;
+  logic [Entries-1:0] any_pick;
+  logic               any_pending;
+  logic               token_out;
+  logic               wake_any;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < Entries; entry++) begin
+      any_wait[entry] = (state_q[entry] == ENT_WAIT) && (cond_q[entry] == DZ_RQ_ANY_MSHR);
+    end
+  end
+
+  dz_find_first #(
+      .N(Entries)
+  ) u_any_pick (
+      .in_i    (any_wait),
+      .onehot_o(any_pick),
+      .index_o (),
+      .valid_o (any_pending)
+  );
+
+  assign token_out = token_q != '0;
+  assign wake_any  = any_pending && (mshr_wake_any_i || (mshr_avail_i && !token_out));
+
+  // WAY EVENTS
+  // A way is released by a freed MSHR, a finished probe job or a finished eviction. The
+  // decision to wait was made from lookups two cycles before the outcome arrives, so events
+  // of those cycles count too.
+  logic       way_event;
+  logic [1:0] way_hist_q;
+
+  assign way_event = mshr_done_valid_i || probe_done_valid_i || ev_done_valid_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      way_hist_q <= '0;
+    end else begin
+      way_hist_q <= {way_hist_q[0], way_event};
+    end
+  end
 
   // A resource that is gone, or that completes now, never wakes its waiter: take it as ready.
   // The wait index is as wide as the largest table, so small tables leave its top bits unused.
@@ -138,7 +184,8 @@ module dz_pipe_l2_replay #(
         met = !mshr_valid_i[MshrBits'(index)] ||
               (mshr_done_valid_i && (mshr_done_idx_i == MshrBits'(index)));
       end
-      DZ_RQ_ANY_MSHR: met = mshr_freed || (mshr_valid_i != '1);
+      DZ_RQ_ANY_MSHR: met = 1'b0;
+      CondWay:        met = way_event || (way_hist_q != '0);
       DZ_RQ_EVICT: begin
         met = !ev_valid_i[EvictBits'(index)] ||
               (ev_done_valid_i && (ev_done_idx_i == EvictBits'(index)));
@@ -157,7 +204,9 @@ module dz_pipe_l2_replay #(
     for (int unsigned entry = 0; entry < Entries; entry++) begin
       free_vec[entry]  = (state_q[entry] == ENT_FREE);
       ready_vec[entry] = (state_q[entry] == ENT_READY) && port_ok_i[src_q[entry]];
-      wake_vec[entry]  = (state_q[entry] == ENT_WAIT) && cond_met(cond_q[entry], wait_q[entry]);
+      wake_vec[entry]  = (state_q[entry] == ENT_WAIT) &&
+          ((cond_q[entry] == DZ_RQ_ANY_MSHR) ? (wake_any && any_pick[entry]) :
+          (cond_q[entry] == CondWay) ? way_event : cond_met(cond_q[entry], wait_q[entry]));
     end
   end
 
@@ -201,10 +250,14 @@ module dz_pipe_l2_replay #(
         wait_q[entry]  <= '0;
         src_q[entry]   <= '0;
       end
+      token_q <= '0;
     end else begin
       for (int unsigned entry = 0; entry < Entries; entry++) begin
         if (wake_vec[entry]) begin
           state_q[entry] <= ENT_READY;
+          if (cond_q[entry] == DZ_RQ_ANY_MSHR) begin
+            token_q[entry] <= 1'b1;
+          end
         end
       end
       if (issue_valid_o && issue_ready_i) begin
@@ -214,6 +267,7 @@ module dz_pipe_l2_replay #(
         end
       end
       if (upd_valid_i) begin
+        token_q[upd_idx_i] <= 1'b0;
         if (upd_done_i) begin
           state_q[upd_idx_i] <= ENT_FREE;
         end else if (cond_met(upd_cond_i, upd_wait_i)) begin

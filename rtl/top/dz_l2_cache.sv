@@ -70,6 +70,7 @@ module dz_l2_cache #(
   localparam int unsigned GntDepth = 4;
   localparam int unsigned WaitBits = 5;
   localparam int unsigned NumErrors = 2;
+  localparam int unsigned OwnerBits = SlotBits;
 
   // RESET
   logic rst_n;
@@ -781,13 +782,74 @@ module dz_l2_cache #(
   logic                 pd_wake;
   logic [ProbeBits-1:0] pd_wake_idx;
   logic [Ports-1:0]     pt_rel_valid;
+  logic [OwnerBits-1:0] pd_owner;
+  logic                 pd_early;
+  logic                 pd_silent;
+  logic                 pd_merge;
+  logic [3:0]           pd_snoop;
+  logic                 pt_snoop;
+  logic [1:0]           pt_busy_valid;
+  logic [LineAddr-1:0]  pt_busy_line [2];
+  logic [OwnerBits-1:0] pt_owner;
+  logic [OwnerBits-1:0] pt_lk_owner;
+  logic                 pt_lk_snoop;
+  logic                 pt_lk_own_hit;
+  logic                 pt_lk_other_hit;
+  logic [ProbeBits-1:0] pt_lk_other_idx;
+  logic                 pc_valid;
+  logic [OwnerBits-1:0] pc_owner;
+  logic [Ports-1:0]     pc_mask;
+  logic                 pc_silent;
+  logic                 pc_merge;
+  logic [3:0]           pc_snoop;
+  logic [LineBits-1:0]  pc_data;
+  logic                 pc_poison;
+  logic                 pc_done;
+  logic                 pc_has_data;
+  logic [LineBits-1:0]  pc_done_data;
+  logic                 pc_done_poison;
 
   assign pt_rel_valid = rel_ans_valid | (rel_put_valid & rel_put_ready);
+
+  // EARLY PROBES
+  // Every snoop that may need an L1's copy probes every L1 from the AC handshake, in parallel
+  // with its lookup. The slot of the snoop is followed here, as the snoop queue fills its slots
+  // in order.
+  logic                 early_valid;
+  dz_prb_op_e           early_op;
+  logic [SlotBits-1:0]  ac_slot_q;
+  logic                 ac_push;
+  dz_inner_pkg::dz_dir_req_e ac_kind;
+
+  assign ac_push = ace_rsp_i.ac_valid && snp_ac_ready;
+  assign ac_kind = dz_inner_pkg::dz_dir_snoop_kind(ace_rsp_i.ac.snoop);
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      ac_slot_q <= '0;
+    end else if (ac_push) begin
+      ac_slot_q <= (int'(ac_slot_q) == Cfg.snoop_entries - 1) ? '0 : ac_slot_q + 1'b1;
+    end
+  end
+
+  always_comb begin
+    early_valid = ac_push && init_done;
+    case (ac_kind)
+      dz_inner_pkg::DZ_DIR_SNP_INVAL:  early_op = DZ_PRB_INVAL;
+      dz_inner_pkg::DZ_DIR_SNP_SHARED: early_op = DZ_PRB_SHARED;
+      dz_inner_pkg::DZ_DIR_SNP_CLEAN:  early_op = DZ_PRB_CLEAN;
+      default: begin
+        early_op    = DZ_PRB_INVAL;
+        early_valid = 1'b0;
+      end
+    endcase
+  end
 
   dz_inner_probe #(
       .Cfg         (Cfg),
       .prb_t       (l2_inner_prb_t),
       .Entries     (ProbeEntries),
+      .OwnerBits   (OwnerBits),
       .UnackedDepth(UnackedDepth)
   ) u_probe (
       .clk_i          (clk_i),
@@ -797,18 +859,32 @@ module dz_l2_cache #(
       .pipe_line_i    (pt_line),
       .pipe_mask_i    (pt_mask),
       .pipe_op_i      (pt_op),
-      .pipe_owner_i   ('0),
+      .pipe_owner_i   (pt_owner),
       .pipe_watch_i   (1'b0),
+      .pipe_snoop_i   (pt_snoop),
       .pipe_idx_o     (pt_idx),
-      .early_valid_i  (1'b0),
-      .early_line_i   ('0),
-      .early_mask_i   ('0),
-      .early_owner_i  ('0),
+      .early_valid_i  (early_valid),
+      .early_line_i   (ace_rsp_i.ac.addr[PaBits-1:dz_offset_bits(Cfg)]),
+      .early_mask_i   ('1),
+      .early_owner_i  (OwnerBits'(ac_slot_q)),
+      .early_op_i     (early_op),
       .early_taken_o  (),
       .early_idx_o    (),
-      .close_valid_i  (1'b0),
-      .close_owner_i  ('0),
-      .close_mask_i   ('0),
+      .close_valid_i  (pc_valid),
+      .close_owner_i  (pc_owner),
+      .close_mask_i   (pc_mask),
+      .close_answer_i (1'b1),
+      .close_silent_i (pc_silent),
+      .close_merge_i  (pc_merge),
+      .close_snoop_i  (pc_snoop),
+      .close_data_i   (pc_data),
+      .close_poison_i (pc_poison),
+      .close_done_o   (pc_done),
+      .close_has_data_o(pc_has_data),
+      .close_data_o   (pc_done_data),
+      .close_poison_o (pc_done_poison),
+      .busy_valid_i   (pt_busy_valid),
+      .busy_line_i    (pt_busy_line),
       .gnt_valid_i    (track_valid),
       .gnt_line_i     (track_lines),
       .unacked_valid_i(unacked_valid),
@@ -824,13 +900,22 @@ module dz_l2_cache #(
       .lk_line_i      (pt_lk_line),
       .lk_hit_o       (pt_lk_hit),
       .lk_idx_o       (pt_lk_idx),
+      .lk_owner_i     (pt_lk_owner),
+      .lk_snoop_i     (pt_lk_snoop),
+      .lk_own_hit_o   (pt_lk_own_hit),
+      .lk_own_idx_o   (),
+      .lk_other_hit_o (pt_lk_other_hit),
+      .lk_other_idx_o (pt_lk_other_idx),
       .ent_valid_o    (pt_ent_valid),
       .ent_line_o     (pt_ent_line),
       .done_valid_o   (pd_valid),
       .done_ready_i   (pd_ready),
       .done_idx_o     (pd_idx),
-      .done_owner_o   (),
-      .done_early_o   (),
+      .done_owner_o   (pd_owner),
+      .done_early_o   (pd_early),
+      .done_silent_o  (pd_silent),
+      .done_merge_o   (pd_merge),
+      .done_snoop_o   (pd_snoop),
       .done_line_o    (pd_line),
       .done_has_data_o(pd_has_data),
       .done_data_o    (pd_data),
@@ -874,6 +959,8 @@ module dz_l2_cache #(
       .mshr_done_valid_i (mshr_done_valid),
       .mshr_done_idx_i   (mshr_done_idx),
       .mshr_valid_i      (mshr_valid),
+      .mshr_wake_any_i   (inst_valid && inst_ready),
+      .mshr_avail_i      (mshr_free_valid),
       .ev_done_valid_i   (ev_done_valid),
       .ev_done_idx_i     (ev_done_idx),
       .ev_valid_i        (ev_valid),
@@ -918,6 +1005,11 @@ module dz_l2_cache #(
       .pd_has_data_i      (pd_has_data),
       .pd_data_i          (pd_data),
       .pd_poison_i        (pd_poison),
+      .pd_owner_i         (pd_owner),
+      .pd_early_i         (pd_early),
+      .pd_silent_i        (pd_silent),
+      .pd_merge_i         (pd_merge),
+      .pd_snoop_i         (pd_snoop),
       .pd_wake_o          (pd_wake),
       .pd_wake_idx_o      (pd_wake_idx),
       .put_valid_i        (rel_put_valid),
@@ -954,10 +1046,31 @@ module dz_l2_cache #(
       .prb_line_o         (pt_line),
       .prb_mask_o         (pt_mask),
       .prb_op_o           (pt_op),
+      .prb_snoop_o        (pt_snoop),
+      .prb_owner_o        (pt_owner),
       .prb_idx_i          (pt_idx),
+      .prb_busy_valid_o   (pt_busy_valid),
+      .prb_busy_line_o    (pt_busy_line),
       .prb_lk_line_o      (pt_lk_line),
       .prb_lk_hit_i       (pt_lk_hit),
       .prb_lk_idx_i       (pt_lk_idx),
+      .prb_lk_owner_o     (pt_lk_owner),
+      .prb_lk_snoop_o     (pt_lk_snoop),
+      .prb_lk_own_hit_i   (pt_lk_own_hit),
+      .prb_lk_other_hit_i (pt_lk_other_hit),
+      .prb_lk_other_idx_i (pt_lk_other_idx),
+      .prb_close_valid_o  (pc_valid),
+      .prb_close_owner_o  (pc_owner),
+      .prb_close_mask_o   (pc_mask),
+      .prb_close_silent_o (pc_silent),
+      .prb_close_merge_o  (pc_merge),
+      .prb_close_snoop_o  (pc_snoop),
+      .prb_close_data_o   (pc_data),
+      .prb_close_poison_o (pc_poison),
+      .prb_close_done_i   (pc_done),
+      .prb_close_has_data_i(pc_has_data),
+      .prb_close_data_i   (pc_done_data),
+      .prb_close_poison_i (pc_done_poison),
       .prb_ent_valid_i    (pt_ent_valid),
       .prb_ent_line_i     (pt_ent_line),
       .tag_rd_en_o        (tag_rd_en),

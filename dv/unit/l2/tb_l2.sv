@@ -22,6 +22,8 @@ module tb_l2 #(
   localparam int unsigned SetStride  = Cfg.sets * Cfg.line_bytes;
   localparam int unsigned PoolLines  = 2 * Cfg.ways + 4;  // two sets, more lines than ways
   localparam int unsigned HitLatency = 9;
+  localparam int unsigned SnoopLatency = 8;  // AC handshake to CR handshake, idle
+  localparam int unsigned ProbeAnswer = 3;  // assumed L1 probe answer, last transfer
   localparam int unsigned MaxHeld    = 6;
 
   typedef logic [Cfg.pa_bits-1:0] addr_t;
@@ -447,6 +449,34 @@ module tb_l2 #(
     wait_idle(port);
   endtask
 
+  // One phantom snoop, waited for, with its CR latency checked while the L2 is idle. The L1
+  // agents answer a probe in 1 + Beats cycles, so the figure holds when that is within the
+  // assumed probe answer.
+  task automatic snoop_latency(addr_t line, logic [3:0] snoop, string what);
+    int unsigned count;
+    longint limit;
+    count = u_ic.snoop_stat_count(0);
+    limit = cycle + 2000;
+    u_ic.phantom_snoop(line, snoop);
+    while (u_ic.snoop_stat_count(0) == count) begin
+      @(posedge clk);
+      if (cycle > limit) begin
+        fail($sformatf("%s: no CR", what));
+        return;
+      end
+    end
+    begin
+      int latency;
+      latency = u_ic.snoop_stat_latency(0, count);
+      $display("%s: CR %0d cycles after AC", what, latency);
+      if (latency > SnoopLatency && Beats < ProbeAnswer) begin
+        fail($sformatf("%s: CR %0d cycles after AC, expected at most %0d", what, latency,
+                       SnoopLatency));
+      end
+    end
+    settle(20);
+  endtask
+
   task automatic check_latency(int unsigned port, string what);
     if (last_latency[port] != HitLatency) begin
       fail($sformatf("%s: first grant beat %0d cycles after the request, expected %0d", what,
@@ -501,6 +531,31 @@ module tb_l2 #(
     directed(0, DZ_ACQ_GET_UNIQUE, pool[1]);
     check_latency(0, "GetUnique hit");
     directed_put(0, pool[1]);
+
+    // Snoops of lines held in an L1 probe it from the AC handshake
+    $display("snoop phase from cycle %0d", cycle);
+    u_ic.set_mode_fast();
+    directed(0, DZ_ACQ_GET_UNIQUE, pool[2]);
+    settle(20);
+    snoop_latency(pool[2], AcSnoopReadUnique, "ReadUnique of a line L1 0 holds dirty");
+    if (state_of(0, pool[2]) != L1_I) fail("L1 0 kept its copy after a ReadUnique snoop");
+    directed(1, DZ_ACQ_GET_UNIQUE, pool[3]);
+    settle(20);
+    snoop_latency(pool[3], AcSnoopReadShared, "ReadShared of a line L1 1 holds dirty");
+    if (state_of(1, pool[3]) == L1_U) fail("L1 1 kept a Unique copy after a ReadShared snoop");
+    directed(0, DZ_ACQ_GET_SHARED, pool[3]);
+    directed(1, DZ_ACQ_GET_UNIQUE, pool[4]);
+    settle(20);
+    snoop_latency(pool[4], AcSnoopCleanShared, "CleanShared of a line L1 1 holds dirty");
+    snoop_latency(pool[4], AcSnoopReadOnce, "ReadOnce of a line L1 1 holds");
+    snoop_latency(pool[3], AcSnoopCleanInvalid, "CleanInvalid of a line both L1s hold");
+    if (state_of(0, pool[3]) != L1_I || state_of(1, pool[3]) != L1_I) begin
+      fail("an L1 kept its copy after a CleanInvalid snoop");
+    end
+    snoop_latency(pool[5], AcSnoopReadUnique, "ReadUnique of a line no L1 holds");
+    snoop_latency(pool[4], AcSnoopMakeInvalid, "MakeInvalid of a line L1 1 holds");
+    if (state_of(1, pool[4]) != L1_I) fail("L1 1 kept its copy after a MakeInvalid snoop");
+    u_ic.set_mode_random();
 
     // More lines of one set than ways: victims leave with WriteBack or Evict
     $display("victim phase from cycle %0d", cycle);
@@ -575,6 +630,19 @@ module tb_l2 #(
   always @(posedge clk) begin
     if (verbose && ace_req.cr_valid && ace_rsp.cr_ready) begin
       $display("[tb] %0d: CR %b", cycle, ace_req.cr.resp);
+    end
+    if (verbose && ace_rsp.ac_valid && ace_req.ac_ready) begin
+      $display("[tb] %0d: AC %b 0x%0h", cycle, ace_rsp.ac.snoop, ace_rsp.ac.addr);
+    end
+    for (int unsigned p = 0; p < Ports; p++) begin
+      if (verbose && inner_rsp[p].prb_valid && inner_req[p].prb_ready) begin
+        $display("[tb] %0d: L1 %0d probe %s 0x%0h", cycle, p, inner_rsp[p].prb.op.name(),
+                 inner_rsp[p].prb.addr);
+      end
+      if (verbose && inner_req[p].rel_valid && inner_rsp[p].rel_ready) begin
+        $display("[tb] %0d: L1 %0d release %s last %0d", cycle, p, inner_req[p].rel.op.name(),
+                 inner_req[p].rel.last);
+      end
     end
   end
 

@@ -22,6 +22,27 @@ Failing tests
    * - ``top_b6_rand_c2``, ``top_b6_snoop_matrix``
      - the testbench at build 6 (16 ways, 128-byte lines, 32 MSHRs) does not compile within the 12-minute build budget, because Verilator turns the L1 at this build into about 330 MB of C++
 
+   * - ``feat_ecc_ce``, ``feat_ecc_tag``
+     - a corrected data word or tag entry is not written back, so CE_COUNT grows with every read of it. Correctable tag errors are not logged or counted, and a double-bit error in one tag copy is not repaired from the other. ERR_SYNDROME reads zero for data errors
+   * - ``feat_ecc_ue_clean``
+     - a clean line with a double-bit error is not invalidated, so every later load of it answers ``DZ_ERR_ECC``
+   * - ``feat_ecc_poison``, ``feat_ecc_victim``, ``feat_flush_poison``, ``feat_ecc_rand_double``
+     - a dirty line with a double-bit error is not kept poisoned: the second load answers ``DZ_ERR_NONE``, and a later victim choice trips the assertion that no poisoned victim reaches the eviction buffer. ``feat_ecc_rand_double`` also sees a snoop answered without data from a dirty line
+   * - ``feat_ecc_scrub``
+     - the scrubber is not connected as a main-pipe source
+   * - ``feat_ecc_rand_single``, ``feat_flush_rand``
+     - an LR after its own core's CBO_ZERO of the line returns the data from before the zero. ``feat_flush_rand`` also has an SC that succeeds without a reservation (see the first row)
+   * - ``feat_pf_random``
+     - hangs with a CBO_ZERO and a load of its line waiting (the prefetcher is not connected, so this is the plain random mix)
+   * - ``feat_pf_stream``
+     - the prefetcher is not connected, so PF_EN has no effect and nothing is prefetched
+   * - ``feat_regs``
+     - CACHE_EN=0 does not make cacheable requests non-cacheable. A CBO_FLUSH of a clean line held Unique issues no Evict with EVICT_EN set. A load whose fill fails logs SOURCE 1 (store or atomic) in ERR_TYPE
+   * - ``feat_ord_release_err``
+     - a release atomic does not return the bus-error report of an earlier failed store (only a fence does)
+   * - ``feat_ord_zero_shared``
+     - CBO_ZERO of a line held Shared issues CleanUnique instead of MakeUnique
+
 Not built or not measured
 =========================
 
@@ -29,13 +50,13 @@ Not built or not measured
 - L2 snoops: no test injects a poisoned probe answer or an uncorrectable error in an L2 line that a snoop transfers, so Error on CR from either source is checked only by reading. No test fills the probe table so that a snoop waits for room. A snoop that meets an acquire's or a victim's probe job of its line waits for it, which the random snoop tests reach, but no test counts how often.
 - L2 acquires: no test makes every way of a set poisoned, so the ``DZ_ERR_ECC`` answer for that set is checked only by reading. The acquire queue's single free-MSHR wake-up is exercised by the random tests but not checked by a directed one.
 - L1: the scrubber, the prefetcher and the repair of an uncorrectable tag from the other copy are built as units but not connected as main-pipe sources. Corrected words are not written back. A clean line with an uncorrectable error is not invalidated. A release atomic does not return the bus-error report (only a fence does). A CBO_ZERO to a line held Shared uses CleanUnique instead of MakeUnique.
-- The core-port front end has two hazards found by reading, not yet tested: its separate NC load and store queues can reorder an NC load and a younger NC store, and a fence does not see an NC store still waiting in the front end.
+- The core-port front end has two hazards found by reading: its separate NC load and store queues can reorder an NC load and a younger NC store, and a fence does not see an NC store still waiting in the front end. ``feat_ord_nc`` and ``feat_ord_fence_nc`` build both cases (a store one cycle behind a load with the same ordering ID, and a fence behind that store) and pass, so the hazards are not seen at the port in those cases.
 - The replay queue issues lowest entry first, so a ready request can be passed over without bound while lower entries keep reissuing (found by the formal replay proof's cover). The specification gives no bound.
 - Second review S2 in the L2 top: the probe table's reprobe of a grant made after an early probe is unit-tested, but the L2 tests do not force such a grant between the AC handshake and the snoop's decision. The probe table's unit test runs the early-probe mode without the stage-4 answer, which only the L2 tests reach.
 - Second review S3: a fill answered with PassDirty and an error installs the line poisoned (``top_s3_error_fill_dirty``, unit test ``mshr_*``), but a flush or clean of a poisoned line is not tested, because no test can make a line poisoned through the ports.
-- ECC at the top level: no test injects array errors through the ports, so correction, poisoned lines (design review R8 and S3) and the scrubber are tested only in the array unit tests.
+- ECC at the top level: errors are injected by a testbench backdoor into the behavioral SRAM models (see the verification notes). The random ECC tests cannot tell which injected flips a hit consumed, so they check that no error is returned as good data and count the reports per set, not per flip.
 - Timing: after synthesis the L1 default build meets 2.5 ns by only 38 ps at the slow corner, without wires, on the path from the main tag RAM through the stage-2 decision into the bank write-queue drain (``make synth``, ``doc/timing.rst``). That path is expected to fail after placement and should be pipelined in the RTL.
 - Layout: ``make pnr`` has not been run to completion for any block. The L1 default is about 263,000 cells, past the 40,000 at which units are laid out one by one. The MSHR file was routed with no router DRC violations, but its post-route timing was not reported. Units that take type parameters need build wrappers before the flow can take them, and the data array (about 91,000 cells) and store-merge buffer (about 43,000) must be split first.
-- ``dz_pipe_main.sv`` and ``dz_pipe_l2_main.sv`` are over 1,000 lines each and must be split to meet the house limit of about 600 lines of logic.
+- ``dz_pipe_l2_main.sv`` is over 1,000 lines and must be split to meet the house limit of about 600 lines of logic.
 - Coverage has not been measured, and mutant row 10 (replay queue) survives its unit test, so it is held out of CI (``doc/mutants.rst``).
-- The rumur models use a snoop table that differs from the specification's in three legal choices (``doc/protocol_model.rst``), and they leave out the L2 cases R5, R7 and S5, and reset.
+- The L2 rumur model has one line, so the design-review case R7 (releases stuck behind acquires of other lines) is not model-checked, and it has no errors, reset, CBOs or uncached accesses (``doc/protocol_model.rst``).

@@ -128,4 +128,4 @@ Second review
      - The L2 sends CR before it has checked the ECC of the data it will transfer, so corrupt data is installed as good.
      - high, silent corruption
      - CR waits until all data to be transferred has passed ECC, and probe answers carry a poison flag. Probes for such snoops leave in the cycle after AC to keep the 8-cycle figure.
-     - ``l2_smoke_b1`` checks the data of L1 answers on CD. No test injects poison, see known issues
+     - ``l2_smoke_b1`` checks the data of L1 answers on CD, and Error on CR for a poisoned answer to ReadUnique. An uncorrectable L2 copy is not tested, see known issues

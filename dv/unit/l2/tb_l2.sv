@@ -158,7 +158,10 @@ module tb_l2 #(
     addr_t      addr;
     logic [CoreBits-1:0] data;
     logic       last;
+    logic       poison;
   } rel_beat_t;
+
+  bit poison_next[Ports];  // the next probe answer with data carries poison
 
   rel_beat_t rel_q[Ports][$];
 
@@ -188,6 +191,7 @@ module tb_l2 #(
       beat.addr = line;
       beat.data = value[b*CoreBits+:CoreBits];
       beat.last = !with_data || (b == Beats - 1);
+      beat.poison = (op == DZ_REL_ACK_DATA) && poison_next[p];
       rel_q[p].push_back(beat);
     end
   endfunction
@@ -323,7 +327,10 @@ module tb_l2 #(
           if (state_of(port, line) == L1_I) begin
             push_release(port, DZ_REL_ACK, line, '0);
           end else begin
-            if (dirty[port][line]) push_release(port, DZ_REL_ACK_DATA, line, data[port][line]);
+            if (dirty[port][line]) begin
+              push_release(port, DZ_REL_ACK_DATA, line, data[port][line]);
+              poison_next[port] = 1'b0;
+            end
             else push_release(port, DZ_REL_ACK, line, '0);
             if (op == DZ_PRB_INVAL) begin
               drop_line(port, line);
@@ -347,6 +354,7 @@ module tb_l2 #(
           rel_cur.addr   <= beat.addr;
           rel_cur.data   <= beat.data;
           rel_cur.last   <= beat.last;
+          rel_cur.poison <= beat.poison;
         end else begin
           rel_valid_q <= 1'b0;
         end
@@ -491,6 +499,7 @@ module tb_l2 #(
     void'($urandom(Seed));
     run_random = 1'b0;
     for (int unsigned p = 0; p < Ports; p++) begin
+      poison_next[p] = 1'b0;
       dir_valid[p] = 1'b0;
       done_ops[p]  = 0;
       grants[p]    = 0;
@@ -555,6 +564,25 @@ module tb_l2 #(
     snoop_latency(pool[5], AcSnoopReadUnique, "ReadUnique of a line no L1 holds");
     snoop_latency(pool[4], AcSnoopMakeInvalid, "MakeInvalid of a line L1 1 holds");
     if (state_of(1, pool[4]) != L1_I) fail("L1 1 kept its copy after a MakeInvalid snoop");
+
+    // A poisoned answer makes the CR carry Error, and the data does not reach memory as good
+    directed(0, DZ_ACQ_GET_UNIQUE, pool[2]);
+    settle(20);
+    poison_next[0] = 1'b1;
+    begin
+      int unsigned logged;
+      logged = u_ic.phantom_log.size();
+      snoop_latency(pool[2], AcSnoopReadUnique, "ReadUnique of a line L1 0 holds poisoned");
+      if (u_ic.phantom_log.size() != logged + 1) begin
+        fail("poisoned ReadUnique: no phantom record");
+      end else if (!u_ic.phantom_log[logged].error || !u_ic.phantom_log[logged].took_dirty) begin
+        fail($sformatf("poisoned ReadUnique: CR error %0d, dirty %0d, expected both set",
+                       u_ic.phantom_log[logged].error, u_ic.phantom_log[logged].took_dirty));
+      end
+    end
+    if (state_of(0, pool[2]) != L1_I) fail("L1 0 kept its copy after a ReadUnique snoop");
+    // The written value is lost with the poison, so memory's copy is the reference again
+    ref_line[pool[2]] = u_ic.mem_read_line(pool[2]);
     u_ic.set_mode_random();
 
     // More lines of one set than ways: victims leave with WriteBack or Evict

@@ -65,7 +65,7 @@ First review
      - An L2 invalidating snoop to a line held by an L1 misses the 8-cycle CR target because the probe starts after the lookup.
      - high, target
      - Invalidating snoops send their probes in the cycle after AC, in parallel with the lookup. The specification assumes a 3-cycle L1 probe answer.
-     - ``l2tb_r10_snoop_probe_b1`` (fails, see known issues)
+     - ``l2tb_r10_snoop_probe_b1`` and ``l2_smoke_b1``
    * - R11
      - A copy loop of one load and one store per cycle loses load slots to stage-3 writes and replays.
      - high, requirement
@@ -108,7 +108,7 @@ Second review
      - An L2 early probe misses a grant already in the pipe, and the L1 keeps a stale copy after the CR.
      - high, coherence
      - When the snoop reaches stage 3 it checks for grants of the line made or unacknowledged since the early probe, probes again and holds the CR until the answer.
-     - ``l2tb_s2_grant_after_probe_b1`` and unit tests ``inner_probe_*``
+     - ``l2tb_s2_grant_after_probe_b1``, unit tests ``inner_probe_*``, and the random snoops of ``l2_snoop_*``
    * - S3
      - Flushing or snooping a poisoned dirty line writes it to memory as good data, or drops the only owner of the error.
      - high, silent corruption
@@ -128,4 +128,4 @@ Second review
      - The L2 sends CR before it has checked the ECC of the data it will transfer, so corrupt data is installed as good.
      - high, silent corruption
      - CR waits until all data to be transferred has passed ECC, and probe answers carry a poison flag. Probes for such snoops leave in the cycle after AC to keep the 8-cycle figure.
-     - ``l2tb_s6_poison_b1`` for the poison half (fails, see known issues). The ECC half needs array errors in the L2, which no test can inject through the ports
+     - ``l2tb_s6_poison_b1`` and ``l2_smoke_b1`` for poisoned L1 answers. An uncorrectable L2 copy is not tested, see known issues

@@ -128,4 +128,4 @@ Second review
      - The L2 sends CR before it has checked the ECC of the data it will transfer, so corrupt data is installed as good.
      - high, silent corruption
      - CR waits until all data to be transferred has passed ECC, and probe answers carry a poison flag. Probes for such snoops leave in the cycle after AC to keep the 8-cycle figure.
-     - ``l2tb_s6_poison_b1`` and ``l2_smoke_b1`` for poisoned L1 answers. An uncorrectable L2 copy is not tested, see known issues
+     - ``l2tb_s6_poison_b1`` (fails, see known issues) and ``l2_smoke_b1`` for poisoned L1 answers. An uncorrectable L2 copy is not tested, see known issues

@@ -29,12 +29,14 @@ Failing tests
      - some runs also have loads that return a value older than their core's own earlier store. The three we traced are the lost CBO_ZERO above. The others are not yet traced
    * - ``top_b6_rand_c2``, ``top_b6_snoop_matrix``, ``top_b6_long_*``
      - the testbench at build 6 (16 ways, 128-byte lines, 32 MSHRs) does not compile within the 12-minute build budget, because Verilator turns the L1 at this build into about 330 MB of C++
-   * - ``l2tb_rand_b1_s101``, ``l2tb_rand_b1_s102``, ``l2tb_rand_b1_s103``, ``l2tb_rand_reset_b1_s104``, ``l2tb_snoop_busy_b1``
-     - an L2 stops answering snoops: after the probe answers for a snoop have been accepted (with or without data, sometimes just after a grant or an Upgrade of the line) no CR follows, every later snoop waits behind it, and the watchdog fires. ``l2tb_rand_b1_s101`` also answers a ReadShared with data (W S D) after the AW of its WriteBack of the line, which the port monitor reports; not yet diagnosed whether the snoop met the entry before its AWVALID
-   * - ``l2tb_snoop_idle_b1``, ``l2tb_r10_snoop_probe_b1``
-     - the CR of a snoop to a line that an L1 holds comes 26 cycles after AC against 8, with the L1 answering its probe in 3 cycles, because the early probes in the cycle after AC are not wired
+   * - ``l2tb_snoop_idle_b1``
+     - a snoop to a line that is dirty in the L2 and in no L1 (after a PutDirty) is answered 9 cycles after AC against 8, for every snoop type. Lines held clean by the L2 alone, or by an L1, are answered within 8
+   * - ``l2tb_snoop_busy_b1``
+     - under saturating inner-port traffic the worst CR comes 59 cycles after AC against 32, with the L1s answering probes within 3 cycles when no Put is queued ahead of the answer
    * - ``l2tb_s6_poison_b1``
-     - a ReadShared snoop to a line that an L1 answers with poison leaves the L2 (CR W P E D, as the snoop table says for a poisoned line) but the L1 keeps its Shared copy, so an L1 holds a line its L2 does not hold, and a later GetShared from the other L1 is granted stale memory data as good
+     - snoops to a line that an L1 answered with poison do not follow the snoop table's poisoned row: a ReadShared is answered W S E D and the line kept, where the table gives I with W P E D, and a CleanInvalid is answered W P E D and the line given up, where the table keeps it poisoned with W E. After that CleanInvalid, memory still holds the old data and a later GetShared from the other L1 is granted it without an error
+   * - ``l2tb_rand_b5_s501``, ``l2tb_rand_b5_s502``, ``l2tb_rand_b5_s503``, ``l2tb_rand_reset_b5_s504``, ``l2tb_rand_b3_s301``, ``l2tb_rand_b3_s302``, ``l2tb_rand_reset_b3_s303``
+     - not yet run on the current RTL, whose early probes landed just before; the builds at 5 and 3 are being measured
    * - ``l2tb_cbo_b1``, ``l2tb_uncached_b1``, ``l2tb_rand_full_b1_s105``, ``l2tb_rand_full_b5_s505``
      - CBO and uncached requests on the inner port are answered with ``DZ_ERR_BUS`` (not built)
    * - ``feat_ecc_ce``, ``feat_ecc_tag``

@@ -121,7 +121,7 @@
     task t_snoop_idle();
       int worst;
       u_ic.set_mode_fast();
-      quiet_agents(ProbeAnswer - 1);
+      quiet_agents(FastAnswer);
       worst = 0;
       foreach (SnoopKinds[s]) begin
         for (int how = 0; how < 5; how++) begin
@@ -147,8 +147,8 @@
       int worst;
       int count;
       for (int a = 0; a < int'(Agents); a++) begin
-        agent_prb_delay_min[a] = ProbeAnswer - 1;
-        agent_prb_delay_max[a] = ProbeAnswer - 1;
+        agent_prb_delay_min[a] = FastAnswer;
+        agent_prb_delay_max[a] = FastAnswer;
         agent_prb_ready_pct[a] = 100;
         agent_rel_gap_pct[a]   = 0;
         agent_window[a]        = 8;
@@ -269,7 +269,7 @@
       setup_e states[3] = '{SET_L1_SHARED, SET_L1_CLEAN, SET_L1_DIRTY};
       int worst;
       u_ic.set_mode_fast();
-      quiet_agents(ProbeAnswer - 1);
+      quiet_agents(FastAnswer);
       worst = 0;
       foreach (kinds[s]) begin
         foreach (states[h]) begin
@@ -296,7 +296,7 @@
     task t_s2_grant_after_probe();
       int granted_first;
       u_ic.set_mode_fast();
-      quiet_agents(ProbeAnswer - 1);
+      quiet_agents(FastAnswer);
       for (int a = 0; a < int'(Agents); a++) agent_ack_delay_max[a] = 3;
       granted_first = 0;
       for (int offset = 0; offset < 16; offset++) begin
@@ -322,7 +322,7 @@
       logic [3:0] kinds[4] = '{AcSnoopReadUnique, AcSnoopReadShared, AcSnoopCleanShared,
                                AcSnoopCleanInvalid};
       u_ic.set_mode_fast();
-      quiet_agents(ProbeAnswer - 1);
+      quiet_agents(FastAnswer);
 
       // A Unique clean line without a Put: the answer without data is final
       foreach (kinds[s]) begin
@@ -372,7 +372,7 @@
     task t_s6_poison();
       logic [3:0] kinds[3] = '{AcSnoopReadUnique, AcSnoopReadShared, AcSnoopCleanInvalid};
       u_ic.set_mode_fast();
-      quiet_agents(ProbeAnswer - 1);
+      quiet_agents(FastAnswer);
       foreach (kinds[s]) begin
         addr_t line;
         int earlier;

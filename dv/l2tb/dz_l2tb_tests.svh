@@ -5,7 +5,10 @@
   localparam int unsigned HitTarget = 9;
   localparam int unsigned SnoopIdleTarget = 8;
   localparam int unsigned SnoopBusyTarget = 32;
-  localparam int unsigned ProbeAnswer = 3;  // cycles from probe handshake to answer handshake
+  localparam int unsigned ProbeAnswer = 3;  // cycles from probe handshake to the answer's last transfer
+  localparam int unsigned InnerBeats = Cfg.line_bytes * 8 / Cfg.core_data_bits;
+  // Answer delay of the agents, so an answer with data ends within ProbeAnswer when it can
+  localparam int unsigned FastAnswer = (InnerBeats >= ProbeAnswer) ? 0 : ProbeAnswer - InnerBeats;
 
   localparam addr_t PoolBase = 64'h0010_0000;
   localparam addr_t NcBase = 64'h0080_0000;

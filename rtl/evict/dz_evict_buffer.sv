@@ -9,7 +9,8 @@ module dz_evict_buffer #(
     localparam int unsigned     PoisonBits   = LineBits / 64,
     localparam int unsigned     AceBits      = Cfg.ace_data_bits,
     localparam int unsigned     StrbBits     = AceBits / 8,
-    localparam int unsigned     PipeSnoops   = 3
+    localparam int unsigned     PipeSnoops   = 3,
+    localparam int unsigned     QueueSnoops  = Cfg.snoop_entries + 1
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -41,6 +42,9 @@ module dz_evict_buffer #(
     // Snoops in main-pipe stages 1 to 3
     input logic [PipeSnoops-1:0] pipe_snoop_valid_i,
     input logic [PipeSnoops-1:0][LineAddrBits-1:0] pipe_snoop_line_i,
+    // Snoops from AC handshake until CR handshake
+    input logic [QueueSnoops-1:0] queue_snoop_valid_i,
+    input logic [QueueSnoops-1:0][LineAddrBits-1:0] queue_snoop_line_i,
     // AW
     output logic aw_valid_o,
     input logic aw_ready_i,
@@ -120,13 +124,21 @@ module dz_evict_buffer #(
   logic               aw_valid_q;
   logic [IdxBits-1:0] aw_idx_q;
 
+  // AW also waits while a snoop to the line has no CR handshake yet. The snoop may have been
+  // answered from this entry, or from the array copy that became this victim, and an earlier AW
+  // would reach the interconnect ahead of a CR that still reports the line as held.
   for (genvar entry = 0; entry < Entries; entry++) begin : gen_block
     logic [PipeSnoops-1:0] stage_match;
+    logic [QueueSnoops-1:0] queue_match;
     for (genvar stage = 0; stage < PipeSnoops; stage++) begin : gen_stage
       assign stage_match[stage] = pipe_snoop_valid_i[stage]
                                && (pipe_snoop_line_i[stage] == line_q[entry]);
     end
-    assign snoop_block[entry] = |stage_match;
+    for (genvar slot = 0; slot < QueueSnoops; slot++) begin : gen_queue
+      assign queue_match[slot] = queue_snoop_valid_i[slot]
+                              && (queue_snoop_line_i[slot] == line_q[entry]);
+    end
+    assign snoop_block[entry] = |{stage_match, queue_match};
     assign aw_candidate[entry] = live[entry] && !committed_q[entry] && !snoop_block[entry]
                               && !(snp_valid_i && (snp_idx_i == IdxBits'(entry)));
   end

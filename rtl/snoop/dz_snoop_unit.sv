@@ -37,6 +37,8 @@ module dz_snoop_unit #(
     // Snoops in flight
     output logic     [   Slots-1:0] pend_valid_o,
     output logic     [LineBits-1:0] pend_line_o     [Slots],
+    output logic                    cr_pend_valid_o,  // CR of a line snoop not yet taken
+    output logic     [LineBits-1:0] cr_pend_line_o,
     // TLB maintenance sideband
     output logic                    tlbm_valid_o,
     input  logic                    tlbm_ready_i,
@@ -285,6 +287,8 @@ module dz_snoop_unit #(
   logic                    cd_load;
   logic                    cr_valid_q;
   cr_chan_t                cr_q;
+  logic                    cr_line_snoop_q;
+  logic     [LineBits-1:0] cr_line_q;
   logic                    cd_valid_q;
   cd_chan_t                cd_q;
   logic                    cr_send;
@@ -327,9 +331,10 @@ module dz_snoop_unit #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      head_cr_sent_q <= 1'b0;
-      head_beats_q   <= '0;
-      cr_valid_q     <= 1'b0;
+      head_cr_sent_q  <= 1'b0;
+      head_beats_q    <= '0;
+      cr_valid_q      <= 1'b0;
+      cr_line_snoop_q <= 1'b0;
       cd_valid_q     <= 1'b0;
     end else begin
       if (head_retire) begin
@@ -344,7 +349,8 @@ module dz_snoop_unit #(
         end
       end
       if (cr_load) begin
-        cr_valid_q <= cr_send;
+        cr_valid_q      <= cr_send;
+        cr_line_snoop_q <= cr_send && !head_dvm;
       end
       if (cd_load) begin
         cd_valid_q <= cd_send;
@@ -355,6 +361,7 @@ module dz_snoop_unit #(
   always_ff @(posedge clk_i) begin
     if (cr_send) begin
       cr_q.resp <= head_dvm ? 5'b00000 : slot_cr_q[rd_ptr_q];
+      cr_line_q <= head_addr[AddrBits-1:OffsetBits];
     end
     if (cd_send) begin
       cd_q.data <= slot_data_q[rd_ptr_q][cd_beat*BusBits+:BusBits];
@@ -364,6 +371,10 @@ module dz_snoop_unit #(
 
   assign cr_valid_o = cr_valid_q;
   assign cr_o       = cr_q;
+
+  // A slot retires when its CR is loaded, so the line stays pending until the handshake
+  assign cr_pend_valid_o = cr_valid_q && cr_line_snoop_q;
+  assign cr_pend_line_o  = cr_line_q;
   assign cd_valid_o = cd_valid_q;
   assign cd_o       = cd_q;
 

@@ -603,6 +603,22 @@ module dz_l1_cache #(
   dz_evict_pkg::dz_evict_op_e                                          ev_done_op;
   logic                                                                ev_done_cancel;
   logic                                                                ev_clean_valid;
+  logic                        [  Cfg.snoop_entries-1:0]               snp_pend_valid;
+  logic                        [           LineAddr-1:0]               snp_pend_line       [Cfg.snoop_entries];
+  logic                                                                snp_cr_pend_valid;
+  logic                        [           LineAddr-1:0]               snp_cr_pend_line;
+  logic                        [    Cfg.snoop_entries:0]               queue_snoop_valid;
+  logic                        [    Cfg.snoop_entries:0][LineAddr-1:0] queue_snoop_line;
+
+  // Snoops from AC to CR handshake, the last one in the CR register
+  always_comb begin
+    for (int unsigned slot = 0; slot < Cfg.snoop_entries; slot++) begin
+      queue_snoop_valid[slot] = snp_pend_valid[slot];
+      queue_snoop_line[slot]  = snp_pend_line[slot];
+    end
+    queue_snoop_valid[Cfg.snoop_entries] = snp_cr_pend_valid;
+    queue_snoop_line[Cfg.snoop_entries]  = snp_cr_pend_line;
+  end
 
   dz_evict_buffer #(
       .Cfg(Cfg)
@@ -633,6 +649,8 @@ module dz_l1_cache #(
       .snp_poison_o      (),
       .pipe_snoop_valid_i(pipe_snoop_valid),
       .pipe_snoop_line_i (pipe_snoop_line),
+      .queue_snoop_valid_i(queue_snoop_valid),
+      .queue_snoop_line_i (queue_snoop_line),
       .aw_valid_o        (ev_aw_valid),
       .aw_ready_i        (ev_aw_ready),
       .aw_idx_o          (ev_aw_idx),
@@ -885,8 +903,10 @@ module dz_l1_cache #(
       .rsp_retry_i     (snp_rsp_retry),
       .rsp_cr_i        (snp_rsp_cr),
       .rsp_data_i      (snp_rsp_data),
-      .pend_valid_o    (),
-      .pend_line_o     (),
+      .pend_valid_o    (snp_pend_valid),
+      .pend_line_o     (snp_pend_line),
+      .cr_pend_valid_o (snp_cr_pend_valid),
+      .cr_pend_line_o  (snp_cr_pend_line),
       .tlbm_valid_o    (snp_tlbm_valid),
       .tlbm_ready_i    (tlbm_ready_i),
       .tlbm_o          (tlbm_o),

@@ -12,6 +12,8 @@ module dz_evict_buffer_formal #(
     input logic alloc_keep_i,
     input logic snoop_valid_i,  // a snoop enters stage 1
     input logic [26:0] snoop_line_i,
+    input logic [dz_pkg::DzCornerTiny.snoop_entries:0] queue_valid_i,  // snoops before CR
+    input logic [dz_pkg::DzCornerTiny.snoop_entries:0][26:0] queue_line_i,
     input logic snp_valid_i,  // stage-3 snoop updates its entry
     input dz_evict_pkg::dz_evict_snp_e snp_cmd_i,
     input logic aw_ready_i,
@@ -42,6 +44,12 @@ module dz_evict_buffer_formal #(
 
   typedef logic [IdxBits-1:0] idx_t;
   typedef logic [LineBits-1:0] line_t;
+
+  line_t [Cfg.snoop_entries:0] queue_lines;
+
+  for (genvar slot = 0; slot <= Cfg.snoop_entries; slot++) begin : gen_queue
+    assign queue_lines[slot] = queue_line_i[slot][LineBits-1:0];
+  end
 
   // MAIN-PIPE SNOOP STAGES 1 TO 3
   logic         [   Stages-1:0] stage_valid_q;
@@ -100,6 +108,8 @@ module dz_evict_buffer_formal #(
       .snp_poison_o      (),
       .pipe_snoop_valid_i(stage_valid_q),
       .pipe_snoop_line_i (stage_line_q),
+      .queue_snoop_valid_i(queue_valid_i),
+      .queue_snoop_line_i (queue_lines),
       .aw_valid_o        (aw_valid),
       .aw_ready_i        (aw_ready_i),
       .aw_idx_o          (aw_idx),

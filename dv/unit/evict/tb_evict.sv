@@ -22,6 +22,7 @@ module tb_evict #(
   localparam int unsigned StrbBits = AceBits / 8;
   localparam int unsigned Beats = dz_beats(Cfg);
   localparam int unsigned Stages = 3;
+  localparam int unsigned QueueSnoops = Cfg.snoop_entries + 1;
   localparam int unsigned CancelReportLimit = 2 * Entries + 4;
   localparam int unsigned TimeoutCycles = 400000;
 
@@ -56,6 +57,8 @@ module tb_evict #(
   logic [PoisonBits-1:0] snp_poison;
   logic [Stages-1:0] pipe_snoop_valid;
   logic [Stages-1:0][LineAddrBits-1:0] pipe_snoop_line;
+  logic [QueueSnoops-1:0] queue_snoop_valid;
+  logic [QueueSnoops-1:0][LineAddrBits-1:0] queue_snoop_line;
   logic aw_valid;
   logic aw_ready;
   logic [IdxBits-1:0] aw_idx;
@@ -106,6 +109,8 @@ module tb_evict #(
       .snp_poison_o      (snp_poison),
       .pipe_snoop_valid_i(pipe_snoop_valid),
       .pipe_snoop_line_i (pipe_snoop_line),
+      .queue_snoop_valid_i(queue_snoop_valid),
+      .queue_snoop_line_i (queue_snoop_line),
       .aw_valid_o        (aw_valid),
       .aw_ready_i        (aw_ready),
       .aw_idx_o          (aw_idx),
@@ -159,6 +164,13 @@ module tb_evict #(
   bit s_committed[Stages];
   bit prev_stage_valid[Stages];
   logic [LineAddrBits-1:0] prev_stage_line[Stages];
+  // Snoops past stage 3 whose CR has not been taken
+  bit q_valid[QueueSnoops];
+  logic [LineAddrBits-1:0] q_line[QueueSnoops];
+  int q_left[QueueSnoops];
+  bit prev_q_valid[QueueSnoops];
+  logic [LineAddrBits-1:0] prev_q_line[QueueSnoops];
+  int queue_holds = 0;
 
   bit debug = $test$plusargs("debug");
   int cycle = 0;
@@ -240,6 +252,12 @@ module tb_evict #(
       s_valid[s] = 1'b0;
       prev_stage_valid[s] = 1'b0;
     end
+    queue_snoop_valid = '0;
+    queue_snoop_line = '0;
+    for (int q = 0; q < QueueSnoops; q++) begin
+      q_valid[q] = 1'b0;
+      prev_q_valid[q] = 1'b0;
+    end
     @(posedge clk);
     $asserton;
     repeat (2) @(posedge clk);
@@ -272,6 +290,9 @@ module tb_evict #(
     for (int i = 0; i < 4; i++)
     if (snoop_updates[i] == 0) fail($sformatf("snoop update %0d never exercised", i));
     if (snoop_retries == 0) fail("no snoop met a committed entry");
+    $display("tb_evict build %0d: %0d cycles with an entry held by a snoop awaiting its CR", Build,
+             queue_holds);
+    if (queue_holds == 0) fail("no entry waited for the CR of a snoop to its line");
     if (b_errors == 0) fail("no B error was exercised");
     if (drops == 0) fail("no silent drop was exercised");
     if (!reset_done) fail("no reset under traffic");
@@ -307,6 +328,7 @@ module tb_evict #(
       m_done_due[i] = 1'b0;
     end
     for (int s = 0; s < Stages; s++) s_valid[s] = 1'b0;
+    for (int q = 0; q < QueueSnoops; q++) q_valid[q] = 1'b0;
     w_order.delete();
     reset_done = 1'b1;
     $display("tb_evict build %0d: reset at cycle %0d with %0d entries in use", Build, cycle,
@@ -327,6 +349,33 @@ module tb_evict #(
     for (int s = 0; s < Stages; s++) begin
       prev_stage_valid[s] = s_valid[s];
       prev_stage_line[s]  = s_line[s];
+    end
+
+    // A snoop leaving stage 3 waits a few cycles for its CR handshake
+    for (int q = 0; q < QueueSnoops; q++) begin
+      prev_q_valid[q] = q_valid[q];
+      prev_q_line[q]  = q_line[q];
+      if (q_valid[q]) begin
+        if (q_left[q] == 0) q_valid[q] = 1'b0;
+        else q_left[q]--;
+      end
+    end
+    if (s_valid[Stages-1]) begin
+      for (int q = 0; q < QueueSnoops; q++) begin
+        if (!q_valid[q]) begin
+          q_valid[q] = 1'b1;
+          q_line[q]  = s_line[Stages-1];
+          q_left[q]  = ($urandom_range(0, 1) != 0) ? 0 : $urandom_range(1, 12);
+          break;
+        end
+      end
+    end
+    for (int q = 0; q < QueueSnoops; q++) begin
+      queue_snoop_valid[q] = q_valid[q];
+      queue_snoop_line[q]  = q_valid[q] ? q_line[q] : LineAddrBits'($urandom);
+      for (int i = 0; i < Entries; i++) begin
+        if (q_valid[q] && m_live[i] && !m_committed[i] && (m_line[i] == q_line[q])) queue_holds++;
+      end
     end
     for (int s = Stages - 1; s > 0; s--) begin
       s_valid[s] = s_valid[s-1];
@@ -443,6 +492,10 @@ module tb_evict #(
           for (int s = 0; s < Stages; s++) begin
             if (prev_stage_valid[s] && prev_stage_line[s] == m_line[idx])
               fail($sformatf("AW raised for a line whose snoop was in stage %0d", s + 1));
+          end
+          for (int q = 0; q < QueueSnoops; q++) begin
+            if (prev_q_valid[q] && prev_q_line[q] == m_line[idx])
+              fail("AW raised for a line whose snoop had not had its CR taken");
           end
           m_committed[idx] = 1'b1;
         end

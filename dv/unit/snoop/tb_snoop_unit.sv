@@ -48,6 +48,8 @@ module tb_snoop_unit #(
   logic [DataBits-1:0] rsp_data;
   logic [   Slots-1:0] pend_valid;
   logic [LineBits-1:0] pend_line [Slots];
+  logic                cr_pend_valid;
+  logic [LineBits-1:0] cr_pend_line;
   logic                tlbm_valid;
   logic                tlbm_ready;
   dz_dvm_msg_t         tlbm;
@@ -85,6 +87,8 @@ module tb_snoop_unit #(
       .rsp_data_i      (rsp_data),
       .pend_valid_o    (pend_valid),
       .pend_line_o     (pend_line),
+      .cr_pend_valid_o (cr_pend_valid),
+      .cr_pend_line_o  (cr_pend_line),
       .tlbm_valid_o    (tlbm_valid),
       .tlbm_ready_i    (tlbm_ready),
       .tlbm_o          (tlbm),
@@ -290,9 +294,18 @@ module tb_snoop_unit #(
           if (cr.resp != expect_cr) begin
             fail($sformatf("CR %0d: got %b, expected %b", cr_next, cr.resp, expect_cr));
           end
+          // The line of a snoop stays pending until its CR is taken
+          if (cr_pend_valid == sent[cr_next].dvm) begin
+            fail($sformatf("CR %0d: pending flag %0d for a %s", cr_next, cr_pend_valid,
+                           sent[cr_next].dvm ? "DVM message" : "line snoop"));
+          end else if (!sent[cr_next].dvm &&
+                       cr_pend_line != sent[cr_next].addr[Cfg.pa_bits-1:OffsetBits]) begin
+            fail($sformatf("CR %0d: pending line %0h", cr_next, cr_pend_line));
+          end
           cr_next++;
         end
       end
+      if (cr_pend_valid && !cr_valid) fail("CR line pending without a CR");
       if (cd_valid && cd_ready) begin
         cd_count++;
         if (cd_expect.size() == 0) begin

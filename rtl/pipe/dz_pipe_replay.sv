@@ -231,10 +231,13 @@ module dz_pipe_replay #(
   assign lp_issue_fwd_data_o = fwd_data_q[lp_issue_idx_o];
   assign lp_issue_zero_o = zero_q[lp_issue_idx_o];
 
+  // A load held for a CBO_ZERO is younger than every buffered store, which drains ahead of that
+  // CBO. Stores therefore pass it, or the CBO would wait for the load that waits for the CBO.
   always_comb begin
     lk_hit_o = 1'b0;
     for (int unsigned entry = 0; entry < Entries; entry++) begin
-      lk_hit_o |= valid_q[entry] && (addr_q[entry][PaBits-1:dz_offset_bits(Cfg)] == lk_line_i);
+      lk_hit_o |= valid_q[entry] && !zero_q[entry] &&
+                  (addr_q[entry][PaBits-1:dz_offset_bits(Cfg)] == lk_line_i);
     end
   end
   assign mp_issue_tag_o  = tag_q[mp_issue_idx_o];

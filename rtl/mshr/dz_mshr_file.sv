@@ -546,6 +546,20 @@ module dz_mshr_file #(
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) !duplicate_line)
   else $error("dz_mshr_file: two entries hold one line");
+
+  // Retirement bound: the install frees or reissues its entry in its own stage 3
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   inst_fire |-> ##3 (cmd_free || cmd_reissue) && (cmd_idx_i == $past(
+      inst_idx_o, 3
+  )))
+  else $error("dz_mshr_file: entry not retired in the install's stage 3");
+
+  // An entry asks for its install in the cycle after its last word is written
+  for (genvar entry = 0; entry < Mshrs; entry++) begin : gen_install_asked
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     gen_entry[entry].done_here |=> inst_request[entry])
+    else $error("dz_mshr_file: entry %0d did not ask for its install", entry);
+  end
 `endif
 
 endmodule

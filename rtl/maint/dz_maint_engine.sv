@@ -46,6 +46,7 @@ module dz_maint_engine #(
     input dz_pipe_pkg::dz_sr_kind_e mp_rsp_kind_i,
     input logic [WaitBits-1:0] mp_rsp_wait_i,
     input logic mp_rsp_bcast_i,  // line was not held Unique
+    input logic mp_rsp_alloc_i,  // the operation allocated the eviction entry it waits for
     // Completion events
     input logic mshr_done_valid_i,
     input logic [MshrBits-1:0] mshr_done_idx_i,
@@ -251,8 +252,10 @@ module dz_maint_engine #(
               DZ_SR_MSHR: begin
                 state_q <= mshr_recent[MshrBits'(mp_rsp_wait_i)] ? StIssue : StMshr;
               end
+              // A new entry may reuse the index of one that completed just before, so only
+              // an entry found in the buffer can have finished already
               DZ_SR_EVICT: begin
-                state_q <= evict_recent[EvictBits'(mp_rsp_wait_i)] ?
+                state_q <= (evict_recent[EvictBits'(mp_rsp_wait_i)] && !mp_rsp_alloc_i) ?
                            (mp_rsp_bcast_i ? StBroadcast : StRespond) : StEvict;
               end
               DZ_SR_ERROR: begin

@@ -1311,6 +1311,7 @@ module dz_l1_cache #(
       .mp_rsp_kind_i           (mt_rsp_kind),
       .mp_rsp_wait_i           (mt_rsp_wait),
       .mp_rsp_bcast_i          (mt_rsp_bcast),
+      .mp_rsp_alloc_i          (ev_alloc_valid),
       .mshr_done_valid_i       (mshr_done_valid),
       .mshr_done_idx_i         (mshr_done_idx),
       .evict_done_valid_i      (ev_done_valid),

@@ -28,6 +28,8 @@ module dz_amo_unit #(
     // Ordering against earlier stores
     input logic smb_empty_i,
     input logic stores_done_i,  // every earlier store performed
+    input logic store_error_i,  // a failure not yet reported by a fence or release atomic
+    output logic store_error_take_o,
     output logic drain_all_o,
     // Main pipe
     output logic mp_valid_o,
@@ -236,9 +238,13 @@ module dz_amo_unit #(
           end
         end
 
+        // A release atomic reports an earlier failed store as a fence does
         StOrder: begin
           if (smb_empty_i && (stores_done_i || !rl_q)) begin
             state_q <= (kind_q == DZ_AT_SC) ? StWrite : StRead;
+            if (rl_q && store_error_i) begin
+              err_q <= DZ_ERR_BUS;
+            end
           end
         end
 
@@ -324,7 +330,9 @@ module dz_amo_unit #(
     end
   end
 
-  assign busy_o      = (state_q != StIdle);
+  assign busy_o             = (state_q != StIdle);
+  assign store_error_take_o = (state_q == StOrder) && smb_empty_i && stores_done_i && rl_q &&
+                              store_error_i;
   assign drain_all_o = (state_q == StOrder);
 
   // Main pipe request

@@ -64,6 +64,8 @@ module dz_maint_engine #(
     input logic uncached_write_pending_i,
     input logic evict_empty_i,
     input logic store_error_i,  // posted store or writeback failed
+    output logic store_error_o,  // a failure not yet reported
+    input logic store_error_take_i,  // a release atomic reports it
     output logic drain_all_o,
     output logic stores_done_o,
     // Cacheable CBO_ZERO in flight: loads of its line wait for it
@@ -207,6 +209,9 @@ module dz_maint_engine #(
       if (store_error_i) begin
         store_error_q <= 1'b1;
       end
+      if (store_error_take_i) begin
+        store_error_q <= 1'b0;
+      end
       case (state_q)
         StIdle: begin
           err_q <= DZ_ERR_NONE;
@@ -343,6 +348,8 @@ module dz_maint_engine #(
       endcase
     end
   end
+
+  assign store_error_o = store_error_q || store_error_i;
 
   // Main pipe requests
   always_comb begin

@@ -1208,6 +1208,8 @@ module dz_l1_cache #(
   logic        [ LineAddr-1:0] window_line;
   logic                        window_held;
   logic                        stores_done;
+  logic                        store_error_open;
+  logic                        store_error_take;
 
   dz_amo_unit #(
       .Cfg     (Cfg),
@@ -1227,6 +1229,8 @@ module dz_l1_cache #(
       .busy_o           (at_busy),
       .smb_empty_i      (smb_empty),
       .stores_done_i    (stores_done),
+      .store_error_i    (store_error_open),
+      .store_error_take_o(store_error_take),
       .drain_all_o      (at_drain_all),
       .mp_valid_o       (mp_at_valid),
       .mp_ready_i       (mp_at_ready),
@@ -1326,6 +1330,8 @@ module dz_l1_cache #(
       .uncached_write_pending_i(byp_wr_pending),
       .evict_empty_i           (ev_valid == '0),
       .store_error_i           (store_error),
+      .store_error_o           (store_error_open),
+      .store_error_take_i      (store_error_take),
       .drain_all_o             (mt_drain_all),
       .stores_done_o           (stores_done),
       .zero_valid_o            (zero_mt_valid),

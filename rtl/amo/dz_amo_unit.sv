@@ -53,6 +53,7 @@ module dz_amo_unit #(
     output logic resv_valid_o,
     output logic [LineAddr-1:0] resv_line_o,
     input logic resv_clear_i,
+    input logic byp_resv_clear_i,  // NC or device LR or SC
     output logic lock_valid_o,
     output logic [LineAddr-1:0] lock_line_o,
     output logic window_valid_o,
@@ -381,7 +382,7 @@ module dz_amo_unit #(
       if (window_held_i) begin
         snoop_waiting_q <= 1'b1;
       end
-      if (resv_clear_i) begin
+      if (resv_clear_i || byp_resv_clear_i) begin
         resv_valid_q    <= 1'b0;
         window_q        <= '0;
         snoop_waiting_q <= 1'b0;

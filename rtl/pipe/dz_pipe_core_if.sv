@@ -53,6 +53,7 @@ module dz_pipe_core_if #(
     output logic byp_st_valid_o,
     input logic byp_st_ready_i,
     output st_req_t byp_st_req_o,
+    output logic byp_resv_clear_o,  // NC or device LR or SC accepted
     // Responses
     input logic lp_rsp_valid_i,
     input ld_rsp_t lp_rsp_i,
@@ -132,6 +133,10 @@ module dz_pipe_core_if #(
   assign st_to_smb = st_fire && st_cacheable && (st_req.op == DZ_ST_STORE);
   assign st_to_byp = st_fire && !st_cacheable && !st_is_mt;
   assign st_to_op = st_fire && (st_is_mt || (st_cacheable && (st_req.op != DZ_ST_STORE)));
+
+  // Every SC and an LR to another line end the reservation, whatever their memory type
+  assign byp_resv_clear_o = (st_to_byp && (st_req.op == DZ_ST_SC)) ||
+                            (ld_to_byp && (ld_req.op == DZ_LD_LR));
 
   assign smb_valid_o = st_to_smb;
   assign smb_addr_o = st_req.addr;

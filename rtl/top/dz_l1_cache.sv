@@ -208,6 +208,7 @@ module dz_l1_cache #(
   logic                           zero_mt_valid;
   logic                           cmo_busy;
   logic            [LineAddr-1:0] mt_active_line;
+  logic                           byp_resv_clear;
 
   // Room in the replay queue for the new load and the two ahead of it in the load pipe
   always_ff @(posedge clk_i or negedge rst_n) begin
@@ -263,6 +264,7 @@ module dz_l1_cache #(
       .byp_st_valid_o    (byp_st_valid),
       .byp_st_ready_i    (byp_st_ready),
       .byp_st_req_o      (byp_st_req),
+      .byp_resv_clear_o  (byp_resv_clear),
       .lp_rsp_valid_i    (lp_rsp_valid),
       .lp_rsp_i          (lp_rsp),
       .byp_ld_rsp_valid_i(byp_ld_rsp_valid),
@@ -1252,6 +1254,7 @@ module dz_l1_cache #(
       .resv_valid_o     (resv_valid),
       .resv_line_o      (resv_line),
       .resv_clear_i     (resv_clear),
+      .byp_resv_clear_i (byp_resv_clear),
       .lock_valid_o     (lock_valid),
       .lock_line_o      (lock_line),
       .window_valid_o   (window_valid),

@@ -101,11 +101,17 @@ module dz_pipe_core_if #(
   logic    st_fire;
   logic    bubble_q;
 
+  logic               held_valid_q;
+  logic [CoreTag-1:0] held_tag_q;
+  logic [ PaBits-1:0] held_addr_q;
+  logic [        2:0] held_size_q;
+  logic               held_issue;
+
   assign ld_ready = init_done_i && !rq_lp_pending_i && rq_space_i && !bubble_q && !lr_valid_q &&
-                    byp_ld_space && !at_busy_i && !op_valid_q;
+                    byp_ld_space && !at_busy_i && !op_valid_q && !held_valid_q;
   // Younger stores wait for an atomic, CBO or fence, so none of them can overtake it
   assign st_ready = init_done_i && !op_valid_q && !lr_valid_q && !at_busy_i && !mt_busy_i &&
-                    smb_has_free_i && byp_st_space;
+                    smb_has_free_i && byp_st_space && !held_valid_q;
   assign ld_fire = core_req_i.ld_valid && ld_ready;
   assign st_fire = core_req_i.st_valid && st_ready;
 
@@ -113,15 +119,26 @@ module dz_pipe_core_if #(
   logic ld_to_pipe;
   logic ld_to_lr;
   logic ld_to_byp;
+  logic ld_to_held;
+  logic st_writes_at;
 
-  assign ld_to_byp  = ld_fire && !ld_cacheable;
-  assign ld_to_lr   = ld_fire && ld_cacheable && (ld_req.op == DZ_LD_LR);
-  assign ld_to_pipe = ld_fire && ld_cacheable && (ld_req.op == DZ_LD_LOAD);
+  // A load taken with an AMO or SC is younger and must see its write, so it waits for the
+  // atomic in the held slot
+  assign st_writes_at = core_req_i.st_valid && st_ready && (st_req.mem == DZ_MEM_WB) &&
+                        ((st_req.op == DZ_ST_SC) || dz_st_op_amo(st_req.op));
+  assign ld_to_byp    = ld_fire && !ld_cacheable;
+  assign ld_to_lr     = ld_fire && ld_cacheable && (ld_req.op == DZ_LD_LR);
+  assign ld_to_held   = ld_fire && ld_cacheable && (ld_req.op == DZ_LD_LOAD) && st_writes_at;
+  assign ld_to_pipe   = ld_fire && ld_cacheable && (ld_req.op == DZ_LD_LOAD) && !st_writes_at;
 
-  assign lp_valid_o = ld_to_pipe;
-  assign lp_tag_o   = ld_req.tag;
-  assign lp_addr_o  = ld_req.addr;
-  assign lp_size_o  = ld_req.size;
+  // The held load takes the load pipe slot that new loads leave free while it waits
+  assign held_issue = held_valid_q && init_done_i && !rq_lp_pending_i && rq_space_i && !bubble_q &&
+                      !op_valid_q && !at_busy_i;
+
+  assign lp_valid_o = ld_to_pipe || held_issue;
+  assign lp_tag_o   = held_valid_q ? held_tag_q : ld_req.tag;
+  assign lp_addr_o  = held_valid_q ? held_addr_q : ld_req.addr;
+  assign lp_size_o  = held_valid_q ? held_size_q : ld_req.size;
 
   // Stores: FENCE and CBOs on any memory type go to the maintenance engine
   logic st_to_smb;
@@ -150,7 +167,20 @@ module dz_pipe_core_if #(
       op_valid_q <= 1'b0;
       op_to_mt_q <= 1'b0;
       op_q       <= '0;
+      held_valid_q <= 1'b0;
+      held_tag_q   <= '0;
+      held_addr_q  <= '0;
+      held_size_q  <= '0;
     end else begin
+      if (held_issue) begin
+        held_valid_q <= 1'b0;
+      end
+      if (ld_to_held) begin
+        held_valid_q <= 1'b1;
+        held_tag_q   <= ld_req.tag;
+        held_addr_q  <= ld_req.addr;
+        held_size_q  <= ld_req.size;
+      end
       if (lr_valid_o && lr_ready_i) begin
         lr_valid_q <= 1'b0;
       end
@@ -169,7 +199,9 @@ module dz_pipe_core_if #(
     end
   end
 
-  assign lr_valid_o = lr_valid_q;
+  // An LR reads through the atomics unit, not the load pipe that holds loads behind a CBO_ZERO of
+  // their line, so it waits for every CBO and fence taken before it
+  assign lr_valid_o = lr_valid_q && !op_valid_q && !mt_busy_i;
   assign lr_req_o   = lr_q;
   assign at_valid_o = op_valid_q && !op_to_mt_q;
   assign at_req_o   = op_q;
@@ -179,41 +211,15 @@ module dz_pipe_core_if #(
   assign zero_valid_o = op_valid_q && op_to_mt_q && (op_q.op == DZ_ST_CBO_ZERO);
   assign zero_line_o  = op_q.addr[PaBits-1:PaBits-LineAddr];
 
-  // Bypass queues keep the readies registered
-  logic [1:0] byp_ld_count;
-  logic [1:0] byp_st_count;
-
-  dz_fifo #(
-      .Depth(2),
-      .T    (ld_req_t)
-  ) u_byp_ld_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .clear_i    (1'b0),
-      .in_valid_i (ld_to_byp),
-      .in_ready_o (byp_ld_space),
-      .in_data_i  (ld_req),
-      .out_valid_o(byp_ld_valid_o),
-      .out_ready_i(byp_ld_ready_i),
-      .out_data_o (byp_ld_req_o),
-      .count_o    (byp_ld_count)
-  );
-
-  dz_fifo #(
-      .Depth(2),
-      .T    (st_req_t)
-  ) u_byp_st_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .clear_i    (1'b0),
-      .in_valid_i (st_to_byp),
-      .in_ready_o (byp_st_space),
-      .in_data_i  (st_req),
-      .out_valid_o(byp_st_valid_o),
-      .out_ready_i(byp_st_ready_i),
-      .out_data_o (byp_st_req_o),
-      .count_o    (byp_st_count)
-  );
+  // Uncached requests enter the bypass queue directly, whose readies come from its registered
+  // count. One queue for loads and stores keeps an NC load ahead of a younger NC store, and an NC
+  // store is counted as pending for a fence from the cycle after its handshake.
+  assign byp_ld_space   = byp_ld_ready_i;
+  assign byp_st_space   = byp_st_ready_i;
+  assign byp_ld_valid_o = ld_to_byp;
+  assign byp_ld_req_o   = ld_req;
+  assign byp_st_valid_o = st_to_byp;
+  assign byp_st_req_o   = st_req;
 
   // LOAD RESPONSES
   // The load pipe owns ld_rsp in its stage 3. Other responses queue, and while one waits the
@@ -288,8 +294,11 @@ module dz_pipe_core_if #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(lp_rsp_valid_i && $past(bubble_q, 3)))
   else $error("dz_pipe_core_if: load pipe answered in a bubble slot");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (byp_ld_count <= 2) && (byp_st_count <= 2))
-  else $error("dz_pipe_core_if: bypass queue count out of range");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(ld_to_pipe && held_valid_q))
+  else $error("dz_pipe_core_if: new load issued past a held one");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ld_to_held |=> op_valid_q)
+  else $error("dz_pipe_core_if: load held without an atomic to wait for");
 `endif
 
 endmodule

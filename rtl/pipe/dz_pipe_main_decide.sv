@@ -251,10 +251,15 @@ module dz_pipe_main_decide #(
   logic      [TreeBits-1:0] s2_plru_next;
   logic      [ WayBits-1:0] s2_touch_way;
 
+  // A line with a CMO broadcast open is no victim, so its eviction never overlaps the broadcast
+  logic [Ways-1:0] s2_cmo_way;
+
   for (genvar way = 0; way < Ways; way++) begin : gen_avail
+    assign s2_cmo_way[way] = cmo_busy_i && (s2_states[way] != DZ_STATE_I) &&
+                             ({s2_tags[way], s2_set} == cmo_line_i);
     assign s2_avail[way] = !s2_rsv_q[way] && (s2_states[way] != DZ_STATE_PD) && !s2_ue[way] &&
                            !(lock_valid_i && (s2_states[way] != DZ_STATE_I) &&
-                             ({s2_tags[way], s2_set} == lock_line_i));
+                             ({s2_tags[way], s2_set} == lock_line_i)) && !s2_cmo_way[way];
     assign s2_invalid[way] = s2_avail[way] && (s2_states[way] == DZ_STATE_I);
   end
 
@@ -348,8 +353,9 @@ module dz_pipe_main_decide #(
       dec.rsp_kind = DZ_SR_MSHR;
       dec.rsp_wait = WaitBits'(mshr_free_idx_i);
     end else if (!s2_victim_any || ((s2_victim_state != DZ_STATE_I) && !s2_ev_free)) begin
+      // The end of a CMO wakes no waiter for a way, so a set held by one retries at once
       dec.rsp_kind = DZ_SR_RETRY;
-      dec.wait_way = 1'b1;
+      dec.wait_way = s2_victim_any || !(|s2_cmo_way);
     end else begin
       dec.mshr_cmd = 1'b1;
       dec.mshr_op = DZ_MSHR_CMD_ALLOC;

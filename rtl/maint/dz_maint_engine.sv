@@ -380,7 +380,10 @@ module dz_maint_engine #(
                         (state_q == StBroadcast) || (state_q == StCmoWait) ||
                         (state_q == StRespond));
   assign zero_line_o = line_q;
-  assign cmo_busy_o  = (state_q == StBroadcast) || (state_q == StCmoWait);
+  // A broadcast that follows a write-back holds the line from the write's B, which a failed
+  // WriteClean leaves dirty and open to an upgrade
+  assign cmo_busy_o  = (state_q == StBroadcast) || (state_q == StCmoWait) ||
+                       ((state_q == StEvict) && bcast_q);
   assign busy_o = (state_q != StIdle) && !flush_busy_o;
 
   assign cmo_valid_o = (state_q == StBroadcast);

@@ -344,12 +344,12 @@ module dz_pipe_main_decide #(
       dec.rsp_kind = DZ_SR_RETRY;
       dec.wait_any = 1'b1;
     end else if (want_unique && s2_shared) begin
-      // Upgrade in place, no victim
+      // Upgrade in place, no victim. A CBO_ZERO needs no data, so it asks for MakeUnique.
       dec.mshr_cmd = 1'b1;
       dec.mshr_op  = DZ_MSHR_CMD_ALLOC;
       dec.mshr_idx = mshr_free_idx_i;
       dec.mshr_way = s2_hit_way;
-      dec.mshr_req = DZ_MSHR_CLEAN_UNIQUE;
+      dec.mshr_req = whole_line ? DZ_MSHR_MAKE_UNIQUE : DZ_MSHR_CLEAN_UNIQUE;
       dec.rsp_kind = DZ_SR_MSHR;
       dec.rsp_wait = WaitBits'(mshr_free_idx_i);
     end else if (!s2_victim_any || ((s2_victim_state != DZ_STATE_I) && !s2_ev_free)) begin

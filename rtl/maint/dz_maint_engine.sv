@@ -260,8 +260,13 @@ module dz_maint_engine #(
               // A new entry may reuse the index of one that completed just before, so only
               // an entry found in the buffer can have finished already
               DZ_SR_EVICT: begin
-                state_q <= (evict_recent[EvictBits'(mp_rsp_wait_i)] && !mp_rsp_alloc_i) ?
-                           (mp_rsp_bcast_i ? StBroadcast : StRespond) : StEvict;
+                if (!evict_recent[EvictBits'(mp_rsp_wait_i)] || mp_rsp_alloc_i) begin
+                  state_q <= StEvict;
+                end else if (op_q == DZ_ST_CBO_ZERO) begin
+                  state_q <= StIssue;
+                end else begin
+                  state_q <= mp_rsp_bcast_i ? StBroadcast : StRespond;
+                end
               end
               DZ_SR_ERROR: begin
                 err_q   <= DZ_ERR_ECC;
@@ -278,10 +283,15 @@ module dz_maint_engine #(
           end
         end
 
-        // Written-back line: done when its B has arrived
+        // Written-back line: done when its B has arrived. A CBO_ZERO that met a write of its
+        // line has still to make the line Unique, so it starts again.
         StEvict: begin
           if (evict_vec[EvictBits'(wait_q)]) begin
-            state_q <= bcast_q ? StBroadcast : StRespond;
+            if (op_q == DZ_ST_CBO_ZERO) begin
+              state_q <= StIssue;
+            end else begin
+              state_q <= bcast_q ? StBroadcast : StRespond;
+            end
           end
         end
 

@@ -13,12 +13,6 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``top_reset``, ``top_rand_c4``, ``top_rand_atomics_c4``, ``top_b4_rand_stores_c2``, ``top_b7_rand_c2``
-     - an SC succeeds without a live reservation. One known cause is an NC or device SC between an LR and a cacheable SC, which does not clear the reservation. ``top_b7_rand_c2`` also ends in a hang reported by the watchdog
-   * - ``top_r3_snoop_aw``, ``top_b2_rand_c2``, ``top_b4_rand_c2``
-     - a snoop to a line that the port monitor tracks as Invalid is answered as if the line were held (for example CR 11000 to a CleanShared). ``top_b2_rand_c2`` also has loads that return a value no legal write holds. Not yet diagnosed
-   * - ``top_rand_busy_c4``
-     - an LR returns a value older than its core's own earlier write, and the run later hangs
    * - ``top_b6_rand_c2``, ``top_b6_snoop_matrix``
      - the testbench at build 6 (16 ways, 128-byte lines, 32 MSHRs) does not compile within the 12-minute build budget, because Verilator turns the L1 at this build into about 330 MB of C++
 
@@ -30,25 +24,23 @@ Failing tests
      - a dirty line with a double-bit error is not kept poisoned: the second load answers ``DZ_ERR_NONE``, and a later victim choice trips the assertion that no poisoned victim reaches the eviction buffer. ``feat_ecc_rand_double`` also sees a snoop answered without data from a dirty line
    * - ``feat_ecc_scrub``
      - the scrubber is not connected as a main-pipe source
-   * - ``feat_ecc_rand_single``, ``feat_flush_rand``
-     - an LR after its own core's CBO_ZERO of the line returns the data from before the zero. ``feat_flush_rand`` also has an SC that succeeds without a reservation (see the first row)
-   * - ``feat_pf_random``
-     - hangs with a CBO_ZERO and a load of its line waiting (the prefetcher is not connected, so this is the plain random mix)
+   * - ``feat_ecc_rand_single``
+     - single-bit errors are read and corrected, but CE_COUNT counts none of them
    * - ``feat_pf_stream``
      - the prefetcher is not connected, so PF_EN has no effect and nothing is prefetched
    * - ``feat_regs``
      - CACHE_EN=0 does not make cacheable requests non-cacheable. A CBO_FLUSH of a clean line held Unique issues no Evict with EVICT_EN set. A load whose fill fails logs SOURCE 1 (store or atomic) in ERR_TYPE
    * - ``feat_ord_release_err``
-     - a release atomic does not return the bus-error report of an earlier failed store (only a fence does)
-   * - ``feat_ord_zero_shared``
-     - CBO_ZERO of a line held Shared issues CleanUnique instead of MakeUnique
+     - a release atomic returns the bus-error report of an earlier failed store, but it is still performed, and the testbench takes an atomic answered with an error as not performed, so the final memory image differs. The specification does not say whether such an atomic is performed
 
 Not built or not measured
 =========================
 
 - L2: CBOs and NC accesses on the inner port are answered with ``DZ_ERR_BUS`` and have no effect. Early probes in the cycle after AC are not wired, so the 8-cycle CR figure is not met for lines an L1 holds. The whole-cache flush, scrubbing and logging of uncorrectable data errors are not built in the L2. A set whose ways are all poisoned or reserved retries instead of answering with an error. A freed MSHR wakes every waiter. The L2 has no top-level testbench beyond its smoke tests (``dv/unit/l2``), and the snoop CR latency of the L2 is not measured.
-- L1: the scrubber, the prefetcher and the repair of an uncorrectable tag from the other copy are built as units but not connected as main-pipe sources. Corrected words are not written back. A clean line with an uncorrectable error is not invalidated. A release atomic does not return the bus-error report (only a fence does). A CBO_ZERO to a line held Shared uses CleanUnique instead of MakeUnique.
-- The core-port front end has two hazards found by reading: its separate NC load and store queues can reorder an NC load and a younger NC store, and a fence does not see an NC store still waiting in the front end. ``feat_ord_nc`` and ``feat_ord_fence_nc`` build both cases (a store one cycle behind a load with the same ordering ID, and a fence behind that store) and pass, so the hazards are not seen at the port in those cases.
+- L1: the scrubber, the prefetcher and the repair of an uncorrectable tag from the other copy are built as units but not connected as main-pipe sources. Corrected words are not written back. A clean line with an uncorrectable error is not invalidated. A store-merge entry that covers the whole line is drained by ReadUnique or CleanUnique and a read-modify-write, not by MakeUnique as the specification's table of issued transactions states (only CBO_ZERO uses MakeUnique).
+- L1 core port: an LR waits for every CBO and fence taken before it, not only for a CBO_ZERO of its line, and a load taken in the same cycle as an AMO or SC waits for the whole atomic. Both cost cycles only; neither is measured.
+- L1 eviction: an eviction entry does not raise AWVALID while any snoop to its line is in the snoop queue, dispatched or not, or waits for its CR handshake. Under a stream of snoops to one line this delays the write without a stated bound. No test measures it.
+- L1 wake-ups: the atomics unit, the maintenance engine and the replay queue take an MSHR or eviction completion of the last three cycles as the completion they were told to wait for. When the index was freed and reused within those cycles, the waiter retries once too early and then waits again. The maintenance engine excludes an eviction entry that its own CBO allocated, because there a wrong wake-up answered the CBO before its write.
 - The replay queue issues lowest entry first, so a ready request can be passed over without bound while lower entries keep reissuing (found by the formal replay proof's cover). The specification gives no bound.
 - Second review S2 and S6 in the L2 top: the probe table that reprobes a grant made after an early probe is built and unit-tested, but the L2 top sends no early probes yet (a snoop that needs a probe retries until the probe is answered), and no test checks that an L2 CR waits for the ECC check of the data it transfers.
 - Second review S3: a fill answered with PassDirty and an error installs the line poisoned (``top_s3_error_fill_dirty``, unit test ``mshr_*``), but a flush or clean of a poisoned line is not tested, because no test can make a line poisoned through the ports.

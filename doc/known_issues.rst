@@ -27,7 +27,7 @@ Failing tests
    * - ``feat_ecc_ue_clean``
      - a clean line with a double-bit error is not invalidated, so every later load of it answers ``DZ_ERR_ECC``
    * - ``feat_ecc_poison``, ``feat_ecc_victim``, ``feat_flush_poison``, ``feat_ecc_rand_double``
-     - a dirty line with a double-bit error is not kept poisoned: the second load answers ``DZ_ERR_NONE``, and a later victim choice trips the assertion that no poisoned victim reaches the eviction buffer. ``feat_ecc_rand_double`` also sees a snoop answered without data from a dirty line
+     - a dirty line with a double-bit error is not kept poisoned: the second load answers ``DZ_ERR_NONE``, and a later victim choice trips the assertion that no poisoned victim reaches the eviction buffer. ``feat_ecc_rand_double`` also sees snoops answered against the line state and trips the load-pipe assertion that a line hits in two ways after injected tag errors
    * - ``feat_ecc_scrub``
      - the scrubber is not connected as a main-pipe source
    * - ``feat_ecc_rand_single``, ``feat_flush_rand``
@@ -38,6 +38,8 @@ Failing tests
      - the prefetcher is not connected, so PF_EN has no effect and nothing is prefetched
    * - ``feat_regs``
      - CACHE_EN=0 does not make cacheable requests non-cacheable. A CBO_FLUSH of a clean line held Unique issues no Evict with EVICT_EN set. A load whose fill fails logs SOURCE 1 (store or atomic) in ERR_TYPE
+   * - ``feat_ord_nc_busy``
+     - with the bypass busy with earlier loads of one ordering ID, an NC or device store to another line of that ID raises AW before the older load's AR and R
    * - ``feat_ord_release_err``
      - a release atomic does not return the bus-error report of an earlier failed store (only a fence does)
    * - ``feat_ord_zero_shared``
@@ -48,7 +50,7 @@ Not built or not measured
 
 - L2: CBOs and NC accesses on the inner port are answered with ``DZ_ERR_BUS`` and have no effect. Early probes in the cycle after AC are not wired, so the 8-cycle CR figure is not met for lines an L1 holds. The whole-cache flush, scrubbing and logging of uncorrectable data errors are not built in the L2. A set whose ways are all poisoned or reserved retries instead of answering with an error. A freed MSHR wakes every waiter. The L2 has no top-level testbench beyond its smoke tests (``dv/unit/l2``), and the snoop CR latency of the L2 is not measured.
 - L1: the scrubber, the prefetcher and the repair of an uncorrectable tag from the other copy are built as units but not connected as main-pipe sources. Corrected words are not written back. A clean line with an uncorrectable error is not invalidated. A release atomic does not return the bus-error report (only a fence does). A CBO_ZERO to a line held Shared uses CleanUnique instead of MakeUnique.
-- The core-port front end has two hazards found by reading: its separate NC load and store queues can reorder an NC load and a younger NC store, and a fence does not see an NC store still waiting in the front end. ``feat_ord_nc`` and ``feat_ord_fence_nc`` build both cases (a store one cycle behind a load with the same ordering ID, and a fence behind that store) and pass, so the hazards are not seen at the port in those cases.
+- The core-port front end has two hazards found by reading: its separate NC load and store queues can reorder an NC load and a younger NC store, and a fence does not see an NC store still waiting in the front end. ``feat_ord_nc`` (a store one cycle behind a load of the same line and ordering ID) and ``feat_ord_fence_nc`` (a fence behind such a store, and behind a store alone with the ACE readies held low) pass. ``feat_ord_nc_busy``, with the bypass kept busy and the store to another line of the ID, fails (see the table).
 - The replay queue issues lowest entry first, so a ready request can be passed over without bound while lower entries keep reissuing (found by the formal replay proof's cover). The specification gives no bound.
 - Second review S2 and S6 in the L2 top: the probe table that reprobes a grant made after an early probe is built and unit-tested, but the L2 top sends no early probes yet (a snoop that needs a probe retries until the probe is answered), and no test checks that an L2 CR waits for the ECC check of the data it transfers.
 - Second review S3: a fill answered with PassDirty and an error installs the line poisoned (``top_s3_error_fill_dirty``, unit test ``mshr_*``), but a flush or clean of a poisoned line is not tested, because no test can make a line poisoned through the ports.

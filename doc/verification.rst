@@ -96,7 +96,7 @@ Other features
    * - ``feat_regs``
      - reset value of every register, every writable bit and reserved bits reading zero, PSTRB, writes to read-only registers ignored without an error, PSLVERR on unmapped and unaligned addresses with no effect, ERR_STATUS write-one-to-clear bit by bit, OVERFLOW and the freeing of the log, IRQ_EN, CE_COUNT cleared by a write, and the effect of CACHE_EN, EVICT_EN and LR_WINDOW at the ACE port
    * - ``feat_flush``
-     - the clean and invalidate forms of the whole-cache flush on dirty and clean lines: FLUSH_BUSY, FLUSH read back, memory holding every dirty line when FLUSH_BUSY falls, lines kept or dropped, a start while busy ignored, and a poisoned line reported and kept
+     - the clean and invalidate forms of the whole-cache flush on dirty and clean lines in every way of six sets, made dirty by store and AMO hits: FLUSH_BUSY, FLUSH read back, memory holding every dirty line when FLUSH_BUSY falls, lines kept or dropped, a start while busy ignored, and a poisoned line reported and kept
    * - ``feat_flush_rand``
      - flushes of both forms started at random under random two-cache traffic, with the final memory image
    * - ``feat_pf_stream``
@@ -104,13 +104,13 @@ Other features
    * - ``feat_pf_random``
      - the random mix with prefetching on in every cache
    * - ``feat_ord_nc``
-     - an NC or device load and a younger store with one ordering ID, and the reverse, in order at the ACE port
+     - an NC or device load and a younger store with one ordering ID, and the reverse, in order at the ACE port. ``feat_ord_nc_busy`` does the same with the bypass busy with earlier loads of the ID, the store to another line of the ID and the ACE readies held low at random
    * - ``feat_ord_fence_nc``
-     - a fence after an NC store that waits behind an NC load is answered after the store's B
+     - a fence after an NC store that waits behind an NC load, or right behind an NC store alone with the ACE readies held low, is answered after the store's B
    * - ``feat_ord_release_err``
-     - a release AMO returns ``DZ_ERR_BUS`` after a failed NC write or a dropped posted store, once
+     - a release AMO or SC returns ``DZ_ERR_BUS`` after a failed NC write or a dropped posted store, once
    * - ``feat_ord_zero_shared``
-     - CBO_ZERO of a line held Shared issues MakeUnique
+     - CBO_ZERO of a line held Shared issues MakeUnique, and a snoop that takes the Shared copy before the MakeUnique answer causes no refetch
    * - ``feat_replay_err``
      - every load that waits on a fill that fails gets ``DZ_ERR_BUS``, and loads of other lines do not
 
@@ -138,6 +138,15 @@ Measurements
    * - CR after the AC handshake, saturating core traffic
      - at most 32 cycles
      - ``top_snoop_busy``
+   * - injected single-bit errors corrected with no data difference
+     - every one
+     - ``feat_ecc_rand_single``
+   * - injected double-bit errors reported, none returned as good data
+     - every one
+     - ``feat_ecc_rand_double``
+   * - strided dependent load stream, prefetching off and on
+     - no target, printed in cycles
+     - ``feat_pf_stream``
 
 The results as measured are in the README. Each test prints its figure against the target and fails when the target is missed.
 

@@ -467,14 +467,14 @@
       addr_t x;
       dz_tb_txn t;
       dz_tb_txn s;
-      longint earlier_count;
+      longint count_before;
       longint earlier_rs;
       int worst;
 
       // CACHE_EN off: cacheable loads and stores go out as ReadNoSnoop and WriteNoSnoop
       set_ctrl_bits(0, CtrlCacheEn, 1'b0);
       x = fresh_line();
-      earlier_count = ars(0, "ReadNoSnoop");
+      count_before = ars(0, "ReadNoSnoop");
       earlier_rs = ars(0, "ReadShared") + ars(0, "ReadUnique");
       for (int k = 0; k < 3; k++) begin
         t = ld(0, x + addr_t'(8 * k));
@@ -484,8 +484,8 @@
       fence(0);
       t = ld(0, x + 16);
       wait_done(t);
-      if (ars(0, "ReadNoSnoop") - earlier_count < 4) begin
-        fail($sformatf("CACHE_EN=0: %0d ReadNoSnoop for 4 loads", ars(0, "ReadNoSnoop") - earlier_count));
+      if (ars(0, "ReadNoSnoop") - count_before < 4) begin
+        fail($sformatf("CACHE_EN=0: %0d ReadNoSnoop for 4 loads", ars(0, "ReadNoSnoop") - count_before));
       end
       if (ars(0, "ReadShared") + ars(0, "ReadUnique") != earlier_rs) begin
         fail("CACHE_EN=0: a cacheable access still issued a coherent read");
@@ -508,13 +508,13 @@
         x = fresh_line();
         t = ld(0, x, 3, DZ_LD_LR);
         wait_done(t);
-        earlier_count = txn_count(0, "Evict");
+        count_before = txn_count(0, "Evict");
         t = st(0, DZ_ST_CBO_FLUSH, x);
         wait_done(t);
         cycles(10);
-        if ((txn_count(0, "Evict") - earlier_count) != on) begin
+        if ((txn_count(0, "Evict") - count_before) != on) begin
           fail($sformatf("EVICT_EN=%0d: flush of a clean line issued %0d Evict", on,
-                         txn_count(0, "Evict") - earlier_count));
+                         txn_count(0, "Evict") - count_before));
         end
       end
       set_ctrl_bits(0, CtrlEvictEn, 1'b1);
@@ -551,7 +551,7 @@
         addr_t x;
         addr_t a;
         int way;
-        int earlier_count;
+        int count_before;
         int after;
         flip_t f;
         dz_tb_txn t;
@@ -569,22 +569,22 @@
         if (way < 0) begin
           continue;
         end
-        read_ce_count(0, earlier_count);
+        read_ce_count(0, count_before);
         inject_data(0, a, way, 1, 1'b0, f);
         load_expect(0, a, DZ_ERR_NONE, "load of a word with a single-bit error", t);
         expect_restored(f, 200, "single-bit data error");
         read_ce_count(0, after);
-        if (after != earlier_count + 1) begin
-          fail($sformatf("CE_COUNT went from %0d to %0d for one corrected word", earlier_count, after));
+        if (after != count_before + 1) begin
+          fail($sformatf("CE_COUNT went from %0d to %0d for one corrected word", count_before, after));
         end
         expect_ecc_log(0, 8'h1 << ErrCeData, SourceLoad, a, 1'b0, "single-bit data error", 3);
         // corrected once: the next read finds nothing
         load_expect(0, a, DZ_ERR_NONE, "second load of the corrected word", t);
         cycles(4);
         read_ce_count(0, after);
-        if (after != earlier_count + 1) begin
+        if (after != count_before + 1) begin
           fail($sformatf("CE_COUNT %0d after reading the corrected word again, expected %0d",
-                         after, earlier_count + 1));
+                         after, count_before + 1));
         end
         expect_log_empty(0, "second load of the corrected word");
       end
@@ -615,7 +615,7 @@
       begin
         addr_t x;
         int way;
-        int earlier_count;
+        int count_before;
         int after;
         flip_t f;
         dz_tb_txn t;
@@ -626,7 +626,7 @@
         cycles(30);
         locate(0, x, way);
         if (way >= 0) begin
-          read_ce_count(0, earlier_count);
+          read_ce_count(0, count_before);
           inject_data(0, x, way, 1, 1'b0, f);
           t = ld(0, x);
           t.no_check = 1;
@@ -636,8 +636,8 @@
             fail("ECC_CORR_EN=0: the word with the error was written back");
           end
           read_ce_count(0, after);
-          if (after != earlier_count + 1) begin
-            fail($sformatf("ECC_CORR_EN=0: CE_COUNT went from %0d to %0d", earlier_count, after));
+          if (after != count_before + 1) begin
+            fail($sformatf("ECC_CORR_EN=0: CE_COUNT went from %0d to %0d", count_before, after));
           end
           expect_ecc_log(0, 8'h1 << ErrCeData, SourceLoad, x, 1'b0, "error with correction off");
         end
@@ -658,7 +658,7 @@
         addr_t x;
         addr_t a;
         int way;
-        longint earlier_count;
+        longint count_before;
         flip_t f;
         dz_tb_txn t;
         x = fresh_line();
@@ -679,9 +679,9 @@
         load_expect(0, a, DZ_ERR_ECC, "load of a clean word with a double-bit error", t);
         cycles(4);
         expect_ecc_log(0, 8'h1 << ErrUeData, SourceLoad, a, 1'b1, "double-bit error, clean line", 3);
-        earlier_count = ars(0, "ReadShared") + ars(0, "ReadUnique");
+        count_before = ars(0, "ReadShared") + ars(0, "ReadUnique");
         load_expect(0, a, DZ_ERR_NONE, "load after the clean line was invalidated", t);
-        if (ars(0, "ReadShared") + ars(0, "ReadUnique") == earlier_count) begin
+        if (ars(0, "ReadShared") + ars(0, "ReadUnique") == count_before) begin
           fail("the clean line with an uncorrectable error was not fetched again");
         end
         expect_log_empty(0, "refetched clean line");
@@ -926,7 +926,7 @@
       for (int k = 0; k < 4; k++) begin
         addr_t x;
         int way;
-        int earlier_count;
+        int count_before;
         int after;
         longint fetches;
         flip_t f;
@@ -946,7 +946,7 @@
         if (way < 0) begin
           continue;
         end
-        read_ce_count(0, earlier_count);
+        read_ce_count(0, count_before);
         fetches = ars(0, "ReadShared") + ars(0, "ReadUnique") + ars(0, "CleanUnique");
         inject_tag(0, x, way, main_copy, 1, f);
         // a load reads the load copy; a snoop reads the main copy, and ReadOnce keeps the state
@@ -960,8 +960,8 @@
           fail("a line with a corrected tag was fetched again");
         end
         read_ce_count(0, after);
-        if (after != earlier_count + 1) begin
-          fail($sformatf("CE_COUNT went from %0d to %0d for one corrected tag", earlier_count, after));
+        if (after != count_before + 1) begin
+          fail($sformatf("CE_COUNT went from %0d to %0d for one corrected tag", count_before, after));
         end
         expect_ecc_log(0, 8'h1 << ErrCeTag, -1, x, 1'b0, "single-bit tag error");
       end
@@ -1048,7 +1048,7 @@
       addr_t y;
       addr_t z;
       int way;
-      int earlier_count;
+      int count_before;
       int after;
       int pass;
       flip_t f;
@@ -1075,13 +1075,13 @@
       end
 
       // scrubbing on: the single-bit error is found, corrected and counted
-      read_ce_count(0, earlier_count);
+      read_ce_count(0, count_before);
       set_ctrl_bits(0, CtrlScrubEn, 1'b1);
       expect_restored(f, 2 * pass + 100, "scrubber on a latent single-bit error");
       cycles(10);
       read_ce_count(0, after);
-      if (after != earlier_count + 1) begin
-        fail($sformatf("CE_COUNT went from %0d to %0d for one scrubbed error", earlier_count, after));
+      if (after != count_before + 1) begin
+        fail($sformatf("CE_COUNT went from %0d to %0d for one scrubbed error", count_before, after));
       end
       expect_ecc_log(0, 8'h1 << ErrCeData, SourceScrub, x + 8, 1'b0, "scrubbed single-bit error", 3);
       t = ld(0, x + 8);
@@ -1360,7 +1360,7 @@
         $display("REQUIREMENT every single-bit error corrected with no data difference: %s",
                  (errors == 0) ? "met" : "MISSED");
       end else begin
-        $display("ECC DOUBLE injected %0d (data %0d, tag %0d, one copy): read in error %0d, data flips reported in their set %0d, rewritten earlier_count a read %0d, never read %0d",
+        $display("ECC DOUBLE injected %0d (data %0d, tag %0d, one copy): read in error %0d, data flips reported in their set %0d, rewritten before a read %0d, never read %0d",
                  data_flips.size() + tag_flips.size(), data_flips.size(), tag_flips.size(),
                  read_count, reported_count, overwritten_count, untouched_count);
         $display("ECC DOUBLE reports: UE_DATA %0d UE_TAG %0d POISON %0d CE_TAG %0d OVERFLOW %0d, error responses ECC %0d BUS %0d, lines reported %0d, test errors %0d",
@@ -1552,11 +1552,11 @@
     task pf_stream(addr_t base, int count, output longint taken, output longint reads);
       dz_tb_txn t;
       longint start;
-      longint earlier_count;
+      longint count_before;
       for (int k = 0; k < count + 16; k++) begin
         init_line(base + addr_t'(k * 2 * LineBytes), 1'b1);
       end
-      earlier_count = ars(0, "ReadShared");
+      count_before = ars(0, "ReadShared");
       start = longint'(cycle);
       for (int k = 0; k < count; k++) begin
         t = ld(0, base + addr_t'(k * 2 * LineBytes) + 8);
@@ -1564,7 +1564,7 @@
       end
       taken = longint'(cycle) - start;
       cycles(200);
-      reads = ars(0, "ReadShared") - earlier_count;
+      reads = ars(0, "ReadShared") - count_before;
     endtask
 
     task t_feat_pf_stream();
@@ -1697,8 +1697,10 @@
       return -1;
     endfunction
 
-    // An NC or device load and a younger store with one ordering ID, and the reverse
-    task t_feat_ord_nc();
+    // An NC or device load and a younger store with one ordering ID, and the reverse. The busy
+    // form keeps the bypass busy with earlier loads of that ID, stores to another line of the
+    // same ID, and holds the ACE readies low at random.
+    task t_feat_ord_nc(bit busy_form);
       u_ic.set_mode_fixed(60);
       u_ic.b_lat_min = 18;
       u_ic.b_lat_max = 18;
@@ -1706,7 +1708,50 @@
       fork
         port_watch();
       join_none
-      for (int k = 0; k < 4; k++) begin
+      for (int k = 4; k < 8 && busy_form; k++) begin
+        addr_t line;
+        addr_t other;
+        addr_t la;
+        addr_t sa;
+        dz_tb_txn l;
+        dz_tb_txn s;
+        dz_tb_txn busy[$];
+        longint start;
+        longint ar;
+        longint aw;
+        longint done;
+        u_ic.ready_pct = 30;
+        line = nc_pool[0][k % 2];
+        other = line + addr_t'(OrderIds * LineBytes);
+        if (!model.known(other)) begin
+          init_line(other, 1'b1);
+        end
+        start = longint'(cycle);
+        for (int j = 0; j < 3; j++) begin
+          busy.push_back(ld(0, line + addr_t'(8 * j)));
+        end
+        l = ld(0, line + 32);
+        sa = other + 8;
+        if (k < 6) begin
+          s = st(0, DZ_ST_STORE, sa, 3, '0, 2);
+        end else begin
+          s = st(0, DZ_ST_STORE, sa, 3, '0, 6);
+        end
+        wait_done(l);
+        foreach (busy[j]) wait_done(busy[j]);
+        fence(0);
+        ar = first_ar(line + 32, start);
+        aw = first_aw(sa, start);
+        done = (ar < 0) ? -1 : first_done(1'b0, id_of_ar(line + 32, ar), ar);
+        if (ar < 0 || aw < 0 || done < 0) begin
+          fail($sformatf("%s: load or store not seen at the ACE port", mem_of(line).name()));
+        end else if (aw <= done || aw <= ar) begin
+          fail($sformatf("%s store to another line of the ID raised AW in cycle %0d, before the older load's AR %0d or R %0d",
+                         mem_of(line).name(), aw, ar, done));
+        end
+      end
+      u_ic.ready_pct = 100;
+      for (int k = 0; k < 4 && !busy_form; k++) begin
         addr_t line;
         addr_t la;
         addr_t sa;
@@ -1732,7 +1777,7 @@
           if (ar < 0 || aw < 0 || done < 0) begin
             fail($sformatf("%s: load or store not seen at the ACE port", mem_of(line).name()));
           end else if (aw <= done) begin
-            fail($sformatf("%s store raised AW in cycle %0d, earlier_count the older load's R in %0d",
+            fail($sformatf("%s store raised AW in cycle %0d, before the older load's R in %0d",
                            mem_of(line).name(), aw, done));
           end
         end else begin
@@ -1747,7 +1792,7 @@
           if (ar < 0 || aw < 0 || done < 0) begin
             fail($sformatf("%s: store or load not seen at the ACE port", mem_of(line).name()));
           end else if (ar <= done) begin
-            fail($sformatf("%s load issued AR in cycle %0d, earlier_count the older store's B in %0d",
+            fail($sformatf("%s load issued AR in cycle %0d, before the older store's B in %0d",
                            mem_of(line).name(), ar, done));
           end
         end
@@ -1765,13 +1810,15 @@
       fork
         port_watch();
       join_none
-      for (int k = 0; k < 4; k++) begin
+      for (int k = 0; k < 8; k++) begin
         addr_t line;
         dz_tb_txn l;
         dz_tb_txn f;
         longint start;
         longint aw;
         longint b;
+        // the last rounds hold the readies low at random, AW included
+        u_ic.ready_pct = (k < 4) ? 100 : 20;
         line = nc_pool[0][k % 2];
         start = longint'(cycle);
         l = ld(0, line);
@@ -1785,10 +1832,35 @@
         if (aw < 0 || b < 0) begin
           fail("the NC store never reached the ACE port");
         end else if (f.rsp_cycle <= b) begin
-          fail($sformatf("fence answered in cycle %0d, earlier_count the B of an older %s store in %0d",
+          fail($sformatf("fence answered in cycle %0d, before the B of an older %s store in %0d",
                          f.rsp_cycle, mem_of(line).name(), b));
         end
       end
+      u_ic.ready_pct = 100;
+      // a fence right behind an NC store alone
+      for (int k = 0; k < 4; k++) begin
+        addr_t line;
+        dz_tb_txn f;
+        longint start;
+        longint aw;
+        longint b;
+        u_ic.ready_pct = 20;
+        line = nc_pool[0][k % 2];
+        start = longint'(cycle);
+        void'(st(0, DZ_ST_STORE, line + 40));
+        f = st(0, DZ_ST_FENCE, '0);
+        wait_done(f);
+        cycles(100);
+        aw = first_aw(line + 40, start);
+        b = (aw < 0) ? -1 : first_done(1'b1, id_of_aw(line + 40, aw), aw);
+        if (aw < 0 || b < 0) begin
+          fail("the NC store never reached the ACE port");
+        end else if (f.rsp_cycle <= b) begin
+          fail($sformatf("fence answered in cycle %0d, before the B of the %s store right before it in %0d",
+                         f.rsp_cycle, mem_of(line).name(), b));
+        end
+      end
+      u_ic.ready_pct = 100;
       port_watch_on = 0;
       final_check();
     endtask
@@ -1810,7 +1882,7 @@
       t.rl = 1;
       wait_done(t);
       expect_err(t, DZ_ERR_BUS, "release AMO after a failed NC store");
-      expect_logged(0, ErrBusWrite, nc_pool[0][0], "failed NC store earlier_count a release AMO");
+      expect_logged(0, ErrBusWrite, nc_pool[0][0], "failed NC store before a release AMO");
       t = st(0, DZ_ST_FENCE, '0);
       wait_done(t);
       expect_err(t, DZ_ERR_NONE, "fence after the release AMO took the error");
@@ -1829,11 +1901,32 @@
       t.rl = 1;
       wait_done(t);
       expect_err(t, DZ_ERR_BUS, "release AMO after a dropped store");
-      expect_logged(0, ErrBusRead, x, "dropped store earlier_count a release AMO");
+      expect_logged(0, ErrBusRead, x, "dropped store before a release AMO");
       t = st(0, DZ_ST_AMO_OR, y + 16, 3, 64'h1);
       t.rl = 1;
       wait_done(t);
       expect_err(t, DZ_ERR_NONE, "second release AMO");
+      // SC.rl after a dropped posted store
+      t = ld(0, y + 24, 3, DZ_LD_LR);
+      wait_done(t);
+      x = fresh_line();
+      u_ic.inject_r_error(0, x[Cfg.pa_bits-1:0], RespDecErr);
+      s = new();
+      s.core = 0;
+      s.st_op = DZ_ST_STORE;
+      s.addr = x + 16;
+      s.size = 3;
+      s.no_check = 1;
+      model.fill_store_data(s);
+      ports[0].st_q.push_back(s);
+      t = st(0, DZ_ST_SC, y + 24);
+      t.rl = 1;
+      wait_done(t);
+      expect_err(t, DZ_ERR_BUS, "release SC after a dropped store");
+      expect_logged(0, ErrBusRead, x, "dropped store before a release SC");
+      t = st(0, DZ_ST_FENCE, '0);
+      wait_done(t);
+      expect_err(t, DZ_ERR_NONE, "fence after the release SC took the error");
       final_check();
     endtask
 
@@ -1864,6 +1957,31 @@
         t = ld(1, x + 40);
         wait_done(t);
         expect_value(t, 64'h0, "other cache's load after CBO_ZERO");
+      end
+      // the Shared copy is invalidated while the MakeUnique waits: no refetch, and zeros
+      u_ic.set_mode_fixed(60);
+      for (int k = 0; k < 3; k++) begin
+        addr_t x;
+        longint fetch;
+        dz_tb_txn t;
+        x = fresh_line();
+        make_state(x, 3);
+        fetch = txn_count(0, "ReadUnique") + txn_count(0, "ReadShared");
+        t = st(0, DZ_ST_CBO_ZERO, x + 8);
+        cycles(2 + k);
+        u_ic.phantom_snoop(x[Cfg.pa_bits-1:0], AcSnoopCleanInvalid);
+        wait_done(t);
+        expect_err(t, DZ_ERR_NONE, "CBO_ZERO of a Shared line snooped away");
+        cycles(20);
+        if (txn_count(0, "ReadUnique") + txn_count(0, "ReadShared") != fetch) begin
+          fail("CBO_ZERO whose Shared copy was snooped away fetched the line");
+        end
+        t = ld(0, x + 48);
+        wait_done(t);
+        expect_value(t, 64'h0, "load after CBO_ZERO of a line snooped away");
+        t = ld(1, x + 56);
+        wait_done(t);
+        expect_value(t, 64'h0, "other cache's load after CBO_ZERO of a line snooped away");
       end
       final_check();
     endtask
@@ -1923,7 +2041,8 @@
         "feat_flush_rand":      t_feat_flush_rand();
         "feat_pf_stream":       t_feat_pf_stream();
         "feat_pf_random":       t_feat_pf_random();
-        "feat_ord_nc":          t_feat_ord_nc();
+        "feat_ord_nc":          t_feat_ord_nc(1'b0);
+        "feat_ord_nc_busy":     t_feat_ord_nc(1'b1);
         "feat_ord_fence_nc":    t_feat_ord_fence_nc();
         "feat_ord_release_err": t_feat_ord_release_err();
         "feat_ord_zero_shared": t_feat_ord_zero_shared();

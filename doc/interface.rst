@@ -582,6 +582,8 @@ Each L1 has its own request and response structs. The request struct carries the
 - The release channel carries PutClean, PutDirty with data, and probe answers. Its ready depends only on a small release buffer, and a release never needs an MSHR, a way or a replay entry, so releases are never stuck behind acquires.
 - L1s report every eviction with a Put, so the L2's presence bits stay exact.
 - An L1 sends any pending Put for a probed line on the release channel before its probe answer. A probe answer without data is final: the L2 does not wait for a Put after it.
+- An acquire of a line from an L1 is served only after every release of that line from that L1 accepted before it, so a Put always clears the presence bit before a later grant sets it again.
+- The L2 does not grant a line to an L1 while a probe of that line to that L1 is unanswered. A probe answer carries data only, and presence bits change only with a grant, a Put or the decision of the operation that sent the probe.
 - A probe answer or PutDirty carries ``poison`` when the L1's data is uncorrectable. The L2 then holds the line poisoned.
 - The L1 sends the last transfer of a probe answer at most 3 cycles after the probe handshake. The L2's snoop latency figure assumes this, and nothing else depends on it.
 

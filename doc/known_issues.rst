@@ -34,7 +34,7 @@ Failing tests
    * - ``feat_ecc_ue_clean``
      - a clean line with a double-bit error is not invalidated, so every later load of it answers ``DZ_ERR_ECC``
    * - ``feat_ecc_poison``, ``feat_ecc_victim``, ``feat_flush_poison``, ``feat_ecc_rand_double``
-     - a dirty line with a double-bit error is not kept poisoned: the second load answers ``DZ_ERR_NONE``, and a later victim choice trips the assertion that no poisoned victim reaches the eviction buffer. ``feat_ecc_rand_double`` also sees a snoop answered without data from a dirty line
+     - a dirty line with a double-bit error is not kept poisoned: the second load answers ``DZ_ERR_NONE``, and a later victim choice trips the assertion that no poisoned victim reaches the eviction buffer. ``feat_ecc_rand_double`` also sees snoops answered against the line state and trips the load-pipe assertion that a line hits in two ways after injected tag errors
    * - ``feat_ecc_scrub``
      - the scrubber is not connected as a main-pipe source
    * - ``feat_ecc_rand_single``, ``feat_flush_rand``
@@ -45,6 +45,8 @@ Failing tests
      - the prefetcher is not connected, so PF_EN has no effect and nothing is prefetched
    * - ``feat_regs``
      - CACHE_EN=0 does not make cacheable requests non-cacheable. A CBO_FLUSH of a clean line held Unique issues no Evict with EVICT_EN set. A load whose fill fails logs SOURCE 1 (store or atomic) in ERR_TYPE
+   * - ``feat_ord_nc_busy``
+     - with the bypass busy with earlier loads of one ordering ID, an NC or device store to another line of that ID raises AW before the older load's AR and R
    * - ``feat_ord_release_err``
      - a release atomic does not return the bus-error report of an earlier failed store (only a fence does)
    * - ``feat_ord_zero_shared``
@@ -69,7 +71,7 @@ Not built or not measured
 - L2 snoops: a poisoned probe answer is tested only for ReadUnique (``l2_smoke_*``, Error and PassDirty on CR, memory not written). No test makes an L2 line uncorrectable under a snoop, and no test sends a poisoned answer to a snoop that keeps the line, so those outcomes are checked only by reading. No test fills the probe table so that a snoop waits for room. A snoop that meets an acquire's or a victim's probe job of its line waits for it, which the random snoop tests reach, but no test counts how often.
 - L2 acquires: no test makes every way of a set poisoned, so the ``DZ_ERR_ECC`` answer for that set is checked only by reading. The acquire queue's wake-ups are checked by the unit tests ``l2_replay_*`` only, because the L2 tests keep one acquire per L1 in flight and never run out of MSHRs or ways.
 - L1: the scrubber, the prefetcher and the repair of an uncorrectable tag from the other copy are built as units but not connected as main-pipe sources. Corrected words are not written back. A clean line with an uncorrectable error is not invalidated. A release atomic does not return the bus-error report (only a fence does). A CBO_ZERO to a line held Shared uses CleanUnique instead of MakeUnique.
-- The core-port front end has two hazards found by reading: its separate NC load and store queues can reorder an NC load and a younger NC store, and a fence does not see an NC store still waiting in the front end. ``feat_ord_nc`` and ``feat_ord_fence_nc`` build both cases (a store one cycle behind a load with the same ordering ID, and a fence behind that store) and pass, so the hazards are not seen at the port in those cases.
+- The core-port front end has two hazards found by reading: its separate NC load and store queues can reorder an NC load and a younger NC store, and a fence does not see an NC store still waiting in the front end. ``feat_ord_nc`` (a store one cycle behind a load of the same line and ordering ID) and ``feat_ord_fence_nc`` (a fence behind such a store, and behind a store alone with the ACE readies held low) pass. ``feat_ord_nc_busy``, with the bypass kept busy and the store to another line of the ID, fails (see the table).
 - The replay queue issues lowest entry first, so a ready request can be passed over without bound while lower entries keep reissuing (found by the formal replay proof's cover). The specification gives no bound.
 - Second review S2 in the L2 top: the probe table's reprobe of a grant made after an early probe is unit-tested, but the L2 tests do not force such a grant between the AC handshake and the snoop's decision. The probe table's unit test runs the early-probe mode without the stage-4 answer, which only the L2 tests reach.
 - Second review S3: a fill answered with PassDirty and an error installs the line poisoned (``top_s3_error_fill_dirty``, unit test ``mshr_*``), but a flush or clean of a poisoned line is not tested, because no test can make a line poisoned through the ports.

@@ -13,16 +13,8 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``top_rand_c1``, ``top_rand_c2``, ``top_rand_c4``, ``top_rand_stores_c4``, ``top_b4_rand_c2``, ``top_b4_rand_stores_c2``, ``top_b7_rand_c2``, and every ``top_*long_*`` test at builds 0, 4 and 7
-     - an SC succeeds although an older NC or device SC of the same core has cleared the reservation (for example in ``top_rand_c1``: LR 0x104050, SC DEVICE 0x900038, SC 0x104050 answered 0). ``top_rand_c1``, ``top_rand_c2`` and ``top_rand_stores_c4`` passed before the main-pipe split only because their timing did not meet the case
-   * - ``top_rand_busy_c4``, ``top_b7_rand_c2``, and most ``top_*long_*`` tests
-     - a CBO_ZERO that follows a store to the same line, while the line is not held Unique, is never answered after the line's fill, so it and the loads behind it hang until the watchdog
-   * - ``top_rand_busy_c4``, ``top_*long_*``
-     - an LR younger than a CBO_ZERO of its line returns the data from before the zero (the CBO_ZERO is answered after the LR)
-   * - ``top_long_mix_b``, ``top_long_nc``, ``top_b2_long_reset`` and other ``top_*long_*`` tests
-     - a CBO_ZERO is answered although its line never became Unique (it was evicted, or a snoop made it Shared, before the zero was written), and the zeros are lost: a younger load or AMO of the same core returns the old data
-   * - ``top_b2_rand_c2``, ``top_b2_long_*``
-     - a load accepted in the same cycle as an AMO to the same bytes returns the value from before the AMO. CBO_CLEAN of a SharedDirty line issues WriteClean and CleanShared for the line at once, which the ACE checker stops as a second transaction to one line
+   * - every ``top_*long_*`` test at builds 0, 2, 4 and 7
+     - they failed on an SC that succeeded after an older NC or device SC, a CBO_ZERO that hung behind a store to its line, an LR that returned data from before its core's CBO_ZERO, a CBO_ZERO answered without making its line Unique, a load taken with an AMO that missed the AMO's write, and a CBO_CLEAN of a SharedDirty line that overlapped its WriteClean and CleanShared. Those causes are fixed and the short tests that showed them pass, but the long tests have not been run on the fixed RTL yet
    * - ``top_b2_long_atomics``, ``top_b2_long_errors``
      - the eviction buffer allocates a second entry for a line whose WriteClean is still open (the unit's own assertion, "allocation of a line that already has an entry")
    * - ``top_*long_*``
@@ -37,20 +29,16 @@ Failing tests
      - a dirty line with a double-bit error is not kept poisoned: the second load answers ``DZ_ERR_NONE``, and a later victim choice trips the assertion that no poisoned victim reaches the eviction buffer. ``feat_ecc_rand_double`` also sees snoops answered against the line state and trips the load-pipe assertion that a line hits in two ways after injected tag errors
    * - ``feat_ecc_scrub``
      - the scrubber is not connected as a main-pipe source
-   * - ``feat_ecc_rand_single``, ``feat_flush_rand``
-     - an LR after its own core's CBO_ZERO of the line returns the data from before the zero. ``feat_flush_rand`` also has an SC that succeeds without a reservation (see the first row)
-   * - ``feat_pf_random``
-     - hangs with a CBO_ZERO and a load of its line waiting (the prefetcher is not connected, so this is the plain random mix)
+   * - ``feat_ecc_rand_single``
+     - single-bit errors are read and corrected, but CE_COUNT counts none of them
    * - ``feat_pf_stream``
      - the prefetcher is not connected, so PF_EN has no effect and nothing is prefetched
    * - ``feat_regs``
      - CACHE_EN=0 does not make cacheable requests non-cacheable. A CBO_FLUSH of a clean line held Unique issues no Evict with EVICT_EN set. A load whose fill fails logs SOURCE 1 (store or atomic) in ERR_TYPE
    * - ``feat_ord_nc_busy``
-     - with the bypass busy with earlier loads of one ordering ID, an NC or device store to another line of that ID raises AW before the older load's AR and R
+     - with the bypass busy with earlier loads of one ordering ID, an NC or device store to another line of that ID raises AW before the older load's AR and R. The front end now sends NC and device requests into the bypass's one in-order queue, but this test has not been run on that RTL yet
    * - ``feat_ord_release_err``
-     - a release atomic does not return the bus-error report of an earlier failed store (only a fence does)
-   * - ``feat_ord_zero_shared``
-     - CBO_ZERO of a line held Shared issues CleanUnique instead of MakeUnique
+     - a release atomic returns the bus-error report of an earlier failed store, but it is still performed, and the testbench takes an atomic answered with an error as not performed, so the final memory image differs. The specification does not say whether such an atomic is performed
 
 Cover points not hit
 ====================
@@ -70,8 +58,10 @@ Not built or not measured
 - L2: CBOs and NC accesses on the inner port are answered with ``DZ_ERR_BUS`` and have no effect. The whole-cache flush, scrubbing, the write-back of corrected words, the invalidation of a clean line with an uncorrectable error and logging of data and tag errors (only bus errors are logged) are not built in the L2. The stride prefetcher and its APB controls are not connected in the L2. Snoops that wait for the B of an eviction entry, and acquires that wait for a Put still in flight, are retried rather than woken. The snoop CR latency of 8 cycles is measured only at the default build, with L1 answers whose last transfer comes 2 cycles after the probe (``l2_smoke_b1``). At build 5 a four-beat answer with data takes longer than the assumed 3 cycles, and CR comes 9 cycles after AC.
 - L2 snoops: a poisoned probe answer is tested only for ReadUnique (``l2_smoke_*``, Error and PassDirty on CR, memory not written). No test makes an L2 line uncorrectable under a snoop, and no test sends a poisoned answer to a snoop that keeps the line, so those outcomes are checked only by reading. No test fills the probe table so that a snoop waits for room. A snoop that meets an acquire's or a victim's probe job of its line waits for it, which the random snoop tests reach, but no test counts how often.
 - L2 acquires: no test makes every way of a set poisoned, so the ``DZ_ERR_ECC`` answer for that set is checked only by reading. The acquire queue's wake-ups are checked by the unit tests ``l2_replay_*`` only, because the L2 tests keep one acquire per L1 in flight and never run out of MSHRs or ways.
-- L1: the scrubber, the prefetcher and the repair of an uncorrectable tag from the other copy are built as units but not connected as main-pipe sources. Corrected words are not written back. A clean line with an uncorrectable error is not invalidated. A release atomic does not return the bus-error report (only a fence does). A CBO_ZERO to a line held Shared uses CleanUnique instead of MakeUnique.
-- The core-port front end has two hazards found by reading: its separate NC load and store queues can reorder an NC load and a younger NC store, and a fence does not see an NC store still waiting in the front end. ``feat_ord_nc`` (a store one cycle behind a load of the same line and ordering ID) and ``feat_ord_fence_nc`` (a fence behind such a store, and behind a store alone with the ACE readies held low) pass. ``feat_ord_nc_busy``, with the bypass kept busy and the store to another line of the ID, fails (see the table).
+- L1: the scrubber, the prefetcher and the repair of an uncorrectable tag from the other copy are built as units but not connected as main-pipe sources. Corrected words are not written back. A clean line with an uncorrectable error is not invalidated. A store-merge entry that covers the whole line is drained by ReadUnique or CleanUnique and a read-modify-write, not by MakeUnique as the specification's table of issued transactions states (only CBO_ZERO uses MakeUnique).
+- L1 core port: an LR waits for every CBO and fence taken before it, not only for a CBO_ZERO of its line, and a load taken in the same cycle as an AMO or SC waits for the whole atomic. Both cost cycles only; neither is measured.
+- L1 eviction: an eviction entry does not raise AWVALID while any snoop to its line is in the snoop queue, dispatched or not, or waits for its CR handshake. Under a stream of snoops to one line this delays the write without a stated bound. No test measures it.
+- L1 wake-ups: the atomics unit, the maintenance engine and the replay queue take an MSHR or eviction completion of the last three cycles as the completion they were told to wait for. When the index was freed and reused within those cycles, the waiter retries once too early and then waits again. The maintenance engine excludes an eviction entry that its own CBO allocated, because there a wrong wake-up answered the CBO before its write.
 - The replay queue issues lowest entry first, so a ready request can be passed over without bound while lower entries keep reissuing (found by the formal replay proof's cover). The specification gives no bound.
 - Second review S2 in the L2 top: the probe table's reprobe of a grant made after an early probe is unit-tested, but the L2 tests do not force such a grant between the AC handshake and the snoop's decision. The probe table's unit test runs the early-probe mode without the stage-4 answer, which only the L2 tests reach.
 - Second review S3: a fill answered with PassDirty and an error installs the line poisoned (``top_s3_error_fill_dirty``, unit test ``mshr_*``), but a flush or clean of a poisoned line is not tested, because no test can make a line poisoned through the ports.

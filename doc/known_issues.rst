@@ -21,6 +21,16 @@ Failing tests
      - some runs also have loads that return a value older than their core's own earlier store. The three we traced are the lost CBO_ZERO above. The others are not yet traced
    * - ``top_b6_rand_c2``, ``top_b6_snoop_matrix``, ``top_b6_long_*``
      - the testbench at build 6 (16 ways, 128-byte lines, 32 MSHRs) does not compile within the 12-minute build budget, because Verilator turns the L1 at this build into about 330 MB of C++
+   * - ``l2tb_snoop_idle_b1``
+     - a snoop to a line that is dirty in the L2 and in no L1 (after a PutDirty) is answered 9 cycles after AC against 8, for every snoop type. Lines held clean by the L2 alone, or by an L1, are answered within 8
+   * - ``l2tb_snoop_busy_b1``
+     - under saturating inner-port traffic the worst CR comes 59 cycles after AC against 32, with the L1s answering probes within 3 cycles when no Put is queued ahead of the answer
+   * - ``l2tb_s6_poison_b1``
+     - snoops to a line that an L1 answered with poison do not follow the snoop table's poisoned row: a ReadShared is answered W S E D and the line kept, where the table gives I with W P E D, and a CleanInvalid is answered W P E D and the line given up, where the table keeps it poisoned with W E. After that CleanInvalid, memory still holds the old data and a later GetShared from the other L1 is granted it without an error
+   * - ``l2tb_rand_b5_s501``, ``l2tb_rand_b5_s502``, ``l2tb_rand_b5_s503``, ``l2tb_rand_reset_b5_s504``, ``l2tb_rand_b3_s301``, ``l2tb_rand_b3_s302``, ``l2tb_rand_reset_b3_s303``
+     - not yet run on the current RTL, whose early probes landed just before; the builds at 5 and 3 are being measured
+   * - ``l2tb_cbo_b1``, ``l2tb_uncached_b1``, ``l2tb_rand_full_b1_s105``, ``l2tb_rand_full_b5_s505``
+     - CBO and uncached requests on the inner port are answered with ``DZ_ERR_BUS`` (not built)
    * - ``feat_ecc_ce``, ``feat_ecc_tag``
      - a corrected data word or tag entry is not written back, so CE_COUNT grows with every read of it. Correctable tag errors are not logged or counted, and a double-bit error in one tag copy is not repaired from the other. ERR_SYNDROME reads zero for data errors
    * - ``feat_ecc_ue_clean``
@@ -63,7 +73,7 @@ Not built or not measured
 - L1 eviction: an eviction entry does not raise AWVALID while any snoop to its line is in the snoop queue, dispatched or not, or waits for its CR handshake. Under a stream of snoops to one line this delays the write without a stated bound. No test measures it.
 - L1 wake-ups: the atomics unit, the maintenance engine and the replay queue take an MSHR or eviction completion of the last three cycles as the completion they were told to wait for. When the index was freed and reused within those cycles, the waiter retries once too early and then waits again. The maintenance engine excludes an eviction entry that its own CBO allocated, because there a wrong wake-up answered the CBO before its write.
 - The replay queue issues lowest entry first, so a ready request can be passed over without bound while lower entries keep reissuing (found by the formal replay proof's cover). The specification gives no bound.
-- Second review S2 in the L2 top: the probe table's reprobe of a grant made after an early probe is unit-tested, but the L2 tests do not force such a grant between the AC handshake and the snoop's decision. The probe table's unit test runs the early-probe mode without the stage-4 answer, which only the L2 tests reach.
+- Second review S2 in the L2 top: the probe table's reprobe of a grant made after an early probe is unit-tested, and ``l2tb_s2_grant_after_probe_b1`` sends invalidating snoops 0 to 15 cycles after an L1's request of a line the L2 holds, but no test checks from the ports that a grant fell between the early probe and the snoop's decision. The probe table's unit test runs the early-probe mode without the stage-4 answer, which only the L2 tests reach.
 - Second review S3: a fill answered with PassDirty and an error installs the line poisoned (``top_s3_error_fill_dirty``, unit test ``mshr_*``), but a flush or clean of a poisoned line is not tested, because no test can make a line poisoned through the ports.
 - ECC at the top level: errors are injected by a testbench backdoor into the behavioral SRAM models (see the verification notes). The random ECC tests cannot tell which injected flips a hit consumed, so they check that no error is returned as good data and count the reports per set, not per flip.
 - Timing: after synthesis the L1 default build meets 2.5 ns by only 38 ps at the slow corner, without wires, on the path from the main tag RAM through the stage-2 decision into the bank write-queue drain (``make synth``, ``doc/timing.rst``). That path is expected to fail after placement and should be pipelined in the RTL.
@@ -71,3 +81,4 @@ Not built or not measured
 - ``dz_pipe_l2_main.sv`` is over 1,000 lines and must be split to meet the house limit of about 600 lines of logic.
 - Coverage has not been measured, and mutant row 10 (replay queue) survives its unit test, so it is held out of CI (``doc/mutants.rst``).
 - The L2 rumur model has one line, so the design-review case R7 (releases stuck behind acquires of other lines) is not model-checked, and it has no errors, reset, CBOs or uncached accesses (``doc/protocol_model.rst``).
+- The L2 testbench judges inclusion from the ports only. A clean line can leave an L2 without an ACE transaction, so an L1 that keeps a line its L2 dropped silently is seen only at the next snoop, writeback or grant of that line. It drives no APB traffic, DVM messages or uncached LR and SC, and its poison comes only from the L1 agents.

@@ -46,6 +46,7 @@ module dz_maint_engine #(
     input dz_pipe_pkg::dz_sr_kind_e mp_rsp_kind_i,
     input logic [WaitBits-1:0] mp_rsp_wait_i,
     input logic mp_rsp_bcast_i,  // line was not held Unique
+    input logic mp_rsp_alloc_i,  // the operation allocated the eviction entry it waits for
     // Completion events
     input logic mshr_done_valid_i,
     input logic [MshrBits-1:0] mshr_done_idx_i,
@@ -63,6 +64,8 @@ module dz_maint_engine #(
     input logic uncached_write_pending_i,
     input logic evict_empty_i,
     input logic store_error_i,  // posted store or writeback failed
+    output logic store_error_o,  // a failure not yet reported
+    input logic store_error_take_i,  // a release atomic reports it
     output logic drain_all_o,
     output logic stores_done_o,
     // Cacheable CBO_ZERO in flight: loads of its line wait for it
@@ -235,6 +238,9 @@ module dz_maint_engine #(
       if (store_error_i) begin
         store_error_q <= 1'b1;
       end
+      if (store_error_take_i) begin
+        store_error_q <= 1'b0;
+      end
       case (state_q)
         StIdle: begin
           err_q <= DZ_ERR_NONE;
@@ -279,9 +285,16 @@ module dz_maint_engine #(
               DZ_SR_MSHR: begin
                 state_q <= mshr_recent[MshrBits'(mp_rsp_wait_i)] ? StIssue : StMshr;
               end
+              // A new entry may reuse the index of one that completed just before, so only
+              // an entry found in the buffer can have finished already
               DZ_SR_EVICT: begin
-                state_q <= evict_recent[EvictBits'(mp_rsp_wait_i)] ?
-                           (mp_rsp_bcast_i ? StBroadcast : StRespond) : StEvict;
+                if (!evict_recent[EvictBits'(mp_rsp_wait_i)] || mp_rsp_alloc_i) begin
+                  state_q <= StEvict;
+                end else if (op_q == DZ_ST_CBO_ZERO) begin
+                  state_q <= StIssue;
+                end else begin
+                  state_q <= mp_rsp_bcast_i ? StBroadcast : StRespond;
+                end
               end
               DZ_SR_ERROR: begin
                 err_q   <= DZ_ERR_ECC;
@@ -298,10 +311,15 @@ module dz_maint_engine #(
           end
         end
 
-        // Written-back line: done when its B has arrived
+        // Written-back line: done when its B has arrived. A CBO_ZERO that met a write of its
+        // line has still to make the line Unique, so it starts again.
         StEvict: begin
           if (evict_vec[EvictBits'(wait_q)]) begin
-            state_q <= bcast_q ? StBroadcast : StRespond;
+            if (op_q == DZ_ST_CBO_ZERO) begin
+              state_q <= StIssue;
+            end else begin
+              state_q <= bcast_q ? StBroadcast : StRespond;
+            end
           end
         end
 
@@ -369,6 +387,8 @@ module dz_maint_engine #(
     end
   end
 
+  assign store_error_o = store_error_q || store_error_i;
+
   // Main pipe requests
   always_comb begin
     mp_valid_o      = 1'b0;
@@ -398,7 +418,10 @@ module dz_maint_engine #(
                         (state_q == StBroadcast) || (state_q == StCmoWait) ||
                         (state_q == StRespond));
   assign zero_line_o = line_q;
-  assign cmo_busy_o  = (state_q == StBroadcast) || (state_q == StCmoWait);
+  // A broadcast that follows a write-back holds the line from the write's B, which a failed
+  // WriteClean leaves dirty and open to an upgrade
+  assign cmo_busy_o  = (state_q == StBroadcast) || (state_q == StCmoWait) ||
+                       ((state_q == StEvict) && bcast_q);
   assign busy_o = (state_q != StIdle) && (state_q != StFlushIssue) && (state_q != StFlushWait) &&
                   (state_q != StFlushDrain);
 

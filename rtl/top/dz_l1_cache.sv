@@ -207,6 +207,7 @@ module dz_l1_cache #(
   logic                           zero_mt_valid;
   logic                           cmo_busy;
   logic            [LineAddr-1:0] mt_active_line;
+  logic                           byp_resv_clear;
 
   // Room in the replay queue for the new load and the two ahead of it in the load pipe
   always_ff @(posedge clk_i or negedge rst_n) begin
@@ -262,6 +263,7 @@ module dz_l1_cache #(
       .byp_st_valid_o    (byp_st_valid),
       .byp_st_ready_i    (byp_st_ready),
       .byp_st_req_o      (byp_st_req),
+      .byp_resv_clear_o  (byp_resv_clear),
       .lp_rsp_valid_i    (lp_rsp_valid),
       .lp_rsp_i          (lp_rsp),
       .byp_ld_rsp_valid_i(byp_ld_rsp_valid),
@@ -602,6 +604,22 @@ module dz_l1_cache #(
   dz_evict_pkg::dz_evict_op_e                                          ev_done_op;
   logic                                                                ev_done_cancel;
   logic                                                                ev_clean_valid;
+  logic                        [  Cfg.snoop_entries-1:0]               snp_pend_valid;
+  logic                        [           LineAddr-1:0]               snp_pend_line       [Cfg.snoop_entries];
+  logic                                                                snp_cr_pend_valid;
+  logic                        [           LineAddr-1:0]               snp_cr_pend_line;
+  logic                        [    Cfg.snoop_entries:0]               queue_snoop_valid;
+  logic                        [    Cfg.snoop_entries:0][LineAddr-1:0] queue_snoop_line;
+
+  // Snoops from AC to CR handshake, the last one in the CR register
+  always_comb begin
+    for (int unsigned slot = 0; slot < Cfg.snoop_entries; slot++) begin
+      queue_snoop_valid[slot] = snp_pend_valid[slot];
+      queue_snoop_line[slot]  = snp_pend_line[slot];
+    end
+    queue_snoop_valid[Cfg.snoop_entries] = snp_cr_pend_valid;
+    queue_snoop_line[Cfg.snoop_entries]  = snp_cr_pend_line;
+  end
 
   dz_evict_buffer #(
       .Cfg(Cfg)
@@ -632,6 +650,8 @@ module dz_l1_cache #(
       .snp_poison_o      (),
       .pipe_snoop_valid_i(pipe_snoop_valid),
       .pipe_snoop_line_i (pipe_snoop_line),
+      .queue_snoop_valid_i(queue_snoop_valid),
+      .queue_snoop_line_i (queue_snoop_line),
       .aw_valid_o        (ev_aw_valid),
       .aw_ready_i        (ev_aw_ready),
       .aw_idx_o          (ev_aw_idx),
@@ -884,8 +904,10 @@ module dz_l1_cache #(
       .rsp_retry_i     (snp_rsp_retry),
       .rsp_cr_i        (snp_rsp_cr),
       .rsp_data_i      (snp_rsp_data),
-      .pend_valid_o    (),
-      .pend_line_o     (),
+      .pend_valid_o    (snp_pend_valid),
+      .pend_line_o     (snp_pend_line),
+      .cr_pend_valid_o (snp_cr_pend_valid),
+      .cr_pend_line_o  (snp_cr_pend_line),
       .tlbm_valid_o    (snp_tlbm_valid),
       .tlbm_ready_i    (tlbm_ready_i),
       .tlbm_o          (tlbm_o),
@@ -1187,6 +1209,8 @@ module dz_l1_cache #(
   logic        [ LineAddr-1:0] window_line;
   logic                        window_held;
   logic                        stores_done;
+  logic                        store_error_open;
+  logic                        store_error_take;
 
   dz_amo_unit #(
       .Cfg     (Cfg),
@@ -1206,6 +1230,8 @@ module dz_l1_cache #(
       .busy_o           (at_busy),
       .smb_empty_i      (smb_empty),
       .stores_done_i    (stores_done),
+      .store_error_i    (store_error_open),
+      .store_error_take_o(store_error_take),
       .drain_all_o      (at_drain_all),
       .mp_valid_o       (mp_at_valid),
       .mp_ready_i       (mp_at_ready),
@@ -1227,6 +1253,7 @@ module dz_l1_cache #(
       .resv_valid_o     (resv_valid),
       .resv_line_o      (resv_line),
       .resv_clear_i     (resv_clear),
+      .byp_resv_clear_i (byp_resv_clear),
       .lock_valid_o     (lock_valid),
       .lock_line_o      (lock_line),
       .window_valid_o   (window_valid),
@@ -1290,6 +1317,7 @@ module dz_l1_cache #(
       .mp_rsp_kind_i           (mt_rsp_kind),
       .mp_rsp_wait_i           (mt_rsp_wait),
       .mp_rsp_bcast_i          (mt_rsp_bcast),
+      .mp_rsp_alloc_i          (ev_alloc_valid),
       .mshr_done_valid_i       (mshr_done_valid),
       .mshr_done_idx_i         (mshr_done_idx),
       .evict_done_valid_i      (ev_done_valid),
@@ -1304,6 +1332,8 @@ module dz_l1_cache #(
       .uncached_write_pending_i(byp_wr_pending),
       .evict_empty_i           (ev_valid == '0),
       .store_error_i           (store_error),
+      .store_error_o           (store_error_open),
+      .store_error_take_i      (store_error_take),
       .drain_all_o             (mt_drain_all),
       .stores_done_o           (stores_done),
       .zero_valid_o            (zero_mt_valid),

@@ -169,7 +169,7 @@ Measured with ``make mutants``:
      - ``inner_dir_b1``
      - killed, L1 states against the directory reference
 
-All 19 rows in CI are killed, with no waiver.
+All 19 rows in CI at that run were killed, with no waiver. Row 10 joined CI afterwards, killed in its own run (see below).
 
 Survivors
 =========
@@ -182,6 +182,8 @@ The first run left two survivors. Each got a stronger test, and neither was waiv
 Rows not yet in CI
 ==================
 
-Eight rows are held out of CI. Row 10, in the ``pipe`` replay queue, survives because ``tb_pipe_replay`` does not check the error flag of a load woken by a failed fill, and it joins CI when that check is added. Rows 5, 25 and 30, in the ``smb`` and ``amo`` units, joined CI once those units' tests passed. Rows 6, 11, 15, 17, 19, 20 and 27 are in ``dz_pipe_main_decide``, ``dz_pipe_l2_main``, ``dz_amo_unit`` and ``dz_maint_engine``, which no unit test instantiates, so they wait for tests at the top level. Each row joins CI in the change where its unit's own tests first pass.
+Row 10, in the ``pipe`` replay queue, survived ``tb_pipe_replay``, which does not check the error flag of a load woken by a failed fill. The top-level test ``feat_replay_err`` makes several loads wait on one fill that fails and checks that each gets ``DZ_ERR_BUS``. Run by hand with ``--ids 10``, it killed the row (14 errors), so row 10 is in CI with that test.
 
-Rows 5, 10, 25 and 30 were also run once by hand with ``--ids``. Rows 5, 25 and 30 were killed. Row 10 survived because ``tb_pipe_replay`` does not check the error flag of a load that a failed fill wakes, and it needs a check there before it joins CI.
+Rows 6, 15, 17, 20 and 27 are in ``dz_pipe_main_decide``, ``dz_amo_unit`` and ``dz_maint_engine``, which no unit test instantiates. They were run by hand with ``--ids`` against ``feat_flush``, the whole-cache flush test, which fills every way of six sets and dirties the lines with store and AMO hits. Rows 6 and 15 survived it and stay out of CI until a test catches them. The runs of rows 17, 20 and 27 did not finish before this landing, so they stay out of CI too. Rows 11 and 19, in ``dz_pipe_l2_main``, wait for tests at the L2 top level. Each top-level row costs one testbench build in ``make mutants``.
+
+Rows 5, 25 and 30 were also run once by hand with ``--ids`` and were killed.

@@ -131,6 +131,8 @@ module dz_sram_1r1w #(
     // Random contents at time zero, because simulators leave unpacked arrays unrandomized
     initial begin
       logic [Width-1:0] random_word;
+      // Kept as a loop, because an unrolled fill of every RAM swamps the simulator build
+      /* verilator unroll_disable */
       for (int unsigned word = 0; word < Depth; word++) begin
         for (int unsigned chunk = 0; chunk < (Width + 31) / 32; chunk++) begin
           random_word = Width'({random_word, 32'($urandom)});

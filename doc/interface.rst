@@ -605,6 +605,8 @@ Ordering where requests meet
      - merged into the line's MSHR. A load waits for the fill, and a store waits in the store-merge buffer
    * - Misses when every MSHR is busy
      - they wait in the replay queue. A freed MSHR wakes one waiter, and a woken request that does not allocate passes the wake-up on, so no waiter is left asleep while an MSHR is free
+   * - Requests in the replay queue ready to issue to the same pipe
+     - issued round robin. A ready request is issued after at most ``replay_entries`` - 1 issues of other requests to that pipe, and it stays offered until the pipe takes it. A request waiting for a free MSHR is woken after at most ``replay_entries`` - 1 wake-ups of other such requests
    * - Miss when every way of its set is reserved or poisoned
      - waits for a reservation to end. When every way is poisoned it is answered with ``DZ_ERR_ECC``
    * - Miss to a line in the eviction buffer

@@ -195,33 +195,54 @@ module dz_pipe_replay #(
   );
 
   // ISSUE SELECTION
+  // Round robin over the ready entries of each pipe. An offer the pipe refuses is held until it is
+  // taken, so the turn moves only with an issue and a ready entry waits for at most Entries - 1
+  // issues of other entries to its pipe.
   logic [Entries-1:0] lp_ready_vec;
   logic [Entries-1:0] mp_ready_vec;
   logic [Entries-1:0] lp_pick;
   logic [Entries-1:0] mp_pick;
+  logic               lp_hold_q;
+  logic               mp_hold_q;
 
   for (genvar entry = 0; entry < Entries; entry++) begin : gen_ready
     assign lp_ready_vec[entry] = valid_q[entry] && (cond_q[entry] == CondReady) && !main_q[entry];
     assign mp_ready_vec[entry] = valid_q[entry] && (cond_q[entry] == CondReady) && main_q[entry];
   end
 
-  dz_find_first #(
+  dz_rr_arb #(
       .N(Entries)
-  ) u_lp_first (
-      .in_i    (lp_ready_vec),
-      .onehot_o(lp_pick),
-      .index_o (lp_issue_idx_o),
-      .valid_o (lp_issue_valid_o)
+  ) u_lp_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (lp_ready_vec),
+      .hold_i     (lp_hold_q),
+      .gnt_o      (lp_pick),
+      .gnt_index_o(lp_issue_idx_o),
+      .gnt_valid_o(lp_issue_valid_o)
   );
 
-  dz_find_first #(
+  dz_rr_arb #(
       .N(Entries)
-  ) u_mp_first (
-      .in_i    (mp_ready_vec),
-      .onehot_o(mp_pick),
-      .index_o (mp_issue_idx_o),
-      .valid_o (mp_issue_valid_o)
+  ) u_mp_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (mp_ready_vec),
+      .hold_i     (mp_hold_q),
+      .gnt_o      (mp_pick),
+      .gnt_index_o(mp_issue_idx_o),
+      .gnt_valid_o(mp_issue_valid_o)
   );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lp_hold_q <= 1'b0;
+      mp_hold_q <= 1'b0;
+    end else begin
+      lp_hold_q <= lp_issue_valid_o && !lp_issue_ready_i;
+      mp_hold_q <= mp_issue_valid_o && !mp_issue_ready_i;
+    end
+  end
 
   assign lp_issue_tag_o = tag_q[lp_issue_idx_o];
   assign lp_issue_addr_o = addr_q[lp_issue_idx_o];
@@ -243,29 +264,33 @@ module dz_pipe_replay #(
 
   // FREE-MSHR WAKE-UPS
   // The install wakes one waiter for a free MSHR. Besides, while an MSHR is free and no woken
-  // waiter is still unresolved, the oldest waiter is woken, so a wake-up taken by a request that
-  // did not allocate passes on to the next one.
+  // waiter is still unresolved, the next waiter in turn is woken, so a wake-up taken by a request
+  // that did not allocate passes on. Waiters are woken round robin and the turn moves only with a
+  // wake-up, so a waiter sees at most Entries - 1 wake-ups of others before its own.
   logic [Entries-1:0] any_wait_vec;
   logic [Entries-1:0] any_pick;
-  logic               any_pending;
   logic               token_out;
+  logic               wake_event;
   logic               wake_any;
 
   for (genvar entry = 0; entry < Entries; entry++) begin : gen_any_wait
     assign any_wait_vec[entry] = valid_q[entry] && (cond_q[entry] == CondAnyMshr);
   end
 
-  dz_find_first #(
-      .N(Entries)
-  ) u_any_first (
-      .in_i    (any_wait_vec),
-      .onehot_o(any_pick),
-      .index_o (),
-      .valid_o (any_pending)
-  );
+  assign token_out  = |(token_q & valid_q);
+  assign wake_event = mshr_wake_any_i || (mshr_avail_i && !token_out);
 
-  assign token_out = |(token_q & valid_q);
-  assign wake_any  = any_pending && (mshr_wake_any_i || (mshr_avail_i && !token_out));
+  dz_rr_arb #(
+      .N(Entries)
+  ) u_any_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (wake_event ? any_wait_vec : '0),
+      .hold_i     (1'b0),
+      .gnt_o      (any_pick),
+      .gnt_index_o(),
+      .gnt_valid_o(wake_any)
+  );
 
   // ENTRY STATE
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -400,6 +425,44 @@ module dz_pipe_replay #(
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) mp_issue_ready_i |-> mp_issue_valid_o)
   else $error("dz_pipe_replay: main pipe took an issue that was not offered");
+
+  // Bounded wait: issues or wake-ups of other entries while an entry is ready or waiting
+  for (genvar entry = 0; entry < Entries; entry++) begin : gen_fair
+    logic [CountBits-1:0] lp_passed_q;
+    logic [CountBits-1:0] mp_passed_q;
+    logic [CountBits-1:0] any_passed_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        lp_passed_q  <= '0;
+        mp_passed_q  <= '0;
+        any_passed_q <= '0;
+      end else begin
+        if (!lp_ready_vec[entry]) begin
+          lp_passed_q <= '0;
+        end else if (lp_issue_valid_o && lp_issue_ready_i && !lp_pick[entry]) begin
+          lp_passed_q <= lp_passed_q + 1'b1;
+        end
+        if (!mp_ready_vec[entry]) begin
+          mp_passed_q <= '0;
+        end else if (mp_issue_valid_o && mp_issue_ready_i && !mp_pick[entry]) begin
+          mp_passed_q <= mp_passed_q + 1'b1;
+        end
+        if (!any_wait_vec[entry]) begin
+          any_passed_q <= '0;
+        end else if (wake_any && !any_pick[entry]) begin
+          any_passed_q <= any_passed_q + 1'b1;
+        end
+      end
+    end
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     lp_passed_q < CountBits'(Entries) && mp_passed_q < CountBits'(Entries))
+    else $error("dz_pipe_replay: ready entry %0d passed over by %0d issues", entry, Entries);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) any_passed_q < CountBits'(Entries))
+    else $error("dz_pipe_replay: entry %0d passed over by %0d free-MSHR wake-ups", entry, Entries);
+  end
 `endif
 
 endmodule

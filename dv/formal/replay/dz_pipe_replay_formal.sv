@@ -391,11 +391,126 @@ module dz_pipe_replay_formal #(
     end
   end
 
+  // BOUNDED WAIT
+  // Issues of other entries to a pipe while the tracked request is ready for it, and wake-ups of
+  // other waiters while it waits for a free MSHR, never reach Entries.
+  logic                 trk_lp_ready;
+  logic                 trk_mp_ready;
+  logic                 trk_any_wait;
+  logic [CountBits-1:0] lp_passed_q;
+  logic [CountBits-1:0] mp_passed_q;
+  logic [CountBits-1:0] any_passed_q;
+
+  assign trk_lp_ready = trk_live_q && u_dut.lp_ready_vec[trk_idx_q];
+  assign trk_mp_ready = trk_live_q && u_dut.mp_ready_vec[trk_idx_q];
+  assign trk_any_wait = trk_live_q && u_dut.any_wait_vec[trk_idx_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lp_passed_q  <= '0;
+      mp_passed_q  <= '0;
+      any_passed_q <= '0;
+    end else begin
+      if (!trk_lp_ready) begin
+        lp_passed_q <= '0;
+      end else if (lp_fire && lp_issue_idx != trk_idx_q) begin
+        lp_passed_q <= lp_passed_q + 1'b1;
+      end
+      if (!trk_mp_ready) begin
+        mp_passed_q <= '0;
+      end else if (mp_fire && mp_issue_idx != trk_idx_q) begin
+        mp_passed_q <= mp_passed_q + 1'b1;
+      end
+      if (!trk_any_wait) begin
+        any_passed_q <= '0;
+      end else if (u_dut.wake_any && !u_dut.any_pick[trk_idx_q]) begin
+        any_passed_q <= any_passed_q + 1'b1;
+      end
+    end
+  end
+
+  // Entries served before the target in a round-robin arbiter's turn
+  function automatic int unsigned turns_ahead(logic [Entries-1:0] above, idx_t target);
+    int unsigned count;
+    count = 0;
+    for (int entry = 0; entry < Entries; entry++) begin
+      if (above[target] ? (above[entry] && entry < int'(target)) :
+          (above[entry] || entry < int'(target))) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  logic [CountBits:0] lp_budget;
+  logic [CountBits:0] mp_budget;
+  logic [CountBits:0] any_budget;
+
+  assign lp_budget = (CountBits + 1)'(lp_passed_q) +
+      (CountBits + 1)'(turns_ahead(u_dut.u_lp_arb.above_last_q, trk_idx_q)) +
+      (CountBits + 1)'(u_dut.lp_hold_q);
+  assign mp_budget = (CountBits + 1)'(mp_passed_q) +
+      (CountBits + 1)'(turns_ahead(u_dut.u_mp_arb.above_last_q, trk_idx_q)) +
+      (CountBits + 1)'(u_dut.mp_hold_q);
+  assign any_budget = (CountBits + 1)'(any_passed_q) +
+      (CountBits + 1)'(turns_ahead(u_dut.u_any_arb.above_last_q, trk_idx_q));
+
+  always_comb begin
+    if (!init_q) begin
+      lp_wait_bounded : assert (lp_passed_q < CountBits'(Entries));
+      mp_wait_bounded : assert (mp_passed_q < CountBits'(Entries));
+      any_wait_bounded : assert (any_passed_q < CountBits'(Entries));
+
+      // Inductive strengthening: the count plus the turns still ahead stays within the bound.
+      // While the tracked entry itself is held, the next issue is its own.
+      if (trk_lp_ready && !(u_dut.lp_hold_q && u_dut.u_lp_arb.last_gnt_q[trk_idx_q])) begin
+        lp_budget_kept : assert (lp_budget < (CountBits + 1)'(Entries));
+      end
+      if (trk_mp_ready && !(u_dut.mp_hold_q && u_dut.u_mp_arb.last_gnt_q[trk_idx_q])) begin
+        mp_budget_kept : assert (mp_budget < (CountBits + 1)'(Entries));
+      end
+      if (trk_any_wait) begin
+        any_budget_kept : assert (any_budget < (CountBits + 1)'(Entries));
+      end
+      if (u_dut.lp_hold_q) begin
+        lp_held_ready : assert ((u_dut.u_lp_arb.last_gnt_q & u_dut.lp_ready_vec) != '0);
+      end
+      if (u_dut.mp_hold_q) begin
+        mp_held_ready : assert ((u_dut.u_mp_arb.last_gnt_q & u_dut.mp_ready_vec) != '0);
+      end
+    end
+  end
+
+  // Arbiter turn state is one winner and the entries above it
+  for (genvar arb = 0; arb < 3; arb++) begin : gen_turn
+    logic [Entries-1:0] last;
+    logic [Entries-1:0] above;
+
+    if (arb == 0) begin : gen_lp
+      assign last  = u_dut.u_lp_arb.last_gnt_q;
+      assign above = u_dut.u_lp_arb.above_last_q;
+    end else if (arb == 1) begin : gen_mp
+      assign last  = u_dut.u_mp_arb.last_gnt_q;
+      assign above = u_dut.u_mp_arb.above_last_q;
+    end else begin : gen_any
+      assign last  = u_dut.u_any_arb.last_gnt_q;
+      assign above = u_dut.u_any_arb.above_last_q;
+    end
+
+    always_comb begin
+      if (!init_q) begin
+        turn_onehot : assert ((last & (last - Entries'(1))) == '0);
+        turn_above : assert (above == ((last == '0) ? '0 : ~((last << 1) - Entries'(1))));
+      end
+    end
+  end
+
   // COVER
   always_comb begin
     if (!init_q) begin
       wake_at_registration : cover (trk_missed_q && trk_live_q);
       tracked_replayed : cover (trk_live_q && trk_upd && !upd_done_i && free_count == '0);
+      tracked_passed : cover (lp_passed_q == CountBits'(Entries - 1));
     end
   end
 

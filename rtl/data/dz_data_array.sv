@@ -28,6 +28,7 @@ module dz_data_array #(
     input  logic [ IdxBits-1:0]                              mp_rd_set_i,
     input  logic [ WayBits-1:0]                              mp_rd_way_i,
     input  logic [   Banks-1:0]                              mp_rd_bank_mask_i,
+    input  logic [   Banks-1:0]                              mp_rd_claim_i,
     output logic [   Banks-1:0][DataBits-1:0]                mp_rd_data_o,
     output logic [   Banks-1:0]                              mp_rd_ce_o,
     output logic [   Banks-1:0]                              mp_rd_ue_o,
@@ -80,6 +81,8 @@ module dz_data_array #(
   // BANK ARBITRATION
   // A main-pipe read always wins. An urgent queue comes next and the load pipe
   // loses its bank for that cycle. Otherwise a queue drains whenever its bank is idle.
+  // A queue never drains into a bank the main pipe has claimed, whether or not the
+  // read happens, so the drain depends on registered state and not on the tag compare.
   logic [Banks-1:0]                             mp_use;
   logic [Banks-1:0]                             lp_want;
   logic [Banks-1:0]                             lp_blocked;
@@ -87,11 +90,13 @@ module dz_data_array #(
   logic [Banks-1:0]                             drain;
 
   for (genvar bank = 0; bank < Banks; bank++) begin : gen_arbitrate
-    assign mp_use[bank]     = mp_rd_en_i && mp_rd_bank_mask_i[bank];
-    assign lp_want[bank]    = lp_rd_en_i && (32'(lp_rd_bank_i) == bank);
-    assign lp_blocked[bank] = lp_want[bank] && (mp_use[bank] || urgent[bank]);
-    assign lp_read[bank]    = lp_want[bank] && lp_rd_gnt_o;
-    assign drain[bank]      = head_valid[bank] && !mp_use[bank] && (urgent[bank] || !lp_want[bank]);
+    assign mp_use[bank] = mp_rd_en_i && mp_rd_bank_mask_i[bank];
+    assign lp_want[bank] = lp_rd_en_i && (32'(lp_rd_bank_i) == bank);
+    assign lp_blocked[bank] = lp_want[bank] &&
+        (mp_use[bank] || (urgent[bank] && !mp_rd_claim_i[bank]));
+    assign lp_read[bank] = lp_want[bank] && lp_rd_gnt_o;
+    assign drain[bank] = head_valid[bank] && !mp_rd_claim_i[bank] &&
+        (urgent[bank] || !lp_want[bank]);
   end
 
   assign lp_rd_gnt_o = lp_rd_en_i && (lp_blocked == '0);
@@ -308,6 +313,10 @@ module dz_data_array #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    mp_rd_en_i |-> (mp_rd_bank_mask_i != '0) && (32'(mp_rd_way_i) < Ways))
   else $error("dz_data_array: main-pipe read with no bank or a bad way");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   mp_rd_en_i |-> (mp_rd_bank_mask_i & ~mp_rd_claim_i) == '0)
+  else $error("dz_data_array: main-pipe read of a bank it did not claim");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    mp_wr_valid_i |-> (mp_wr_bank_mask_i != '0) && (32'(mp_wr_way_i) < Ways))

@@ -139,6 +139,7 @@ module dz_pipe_main #(
     output logic [SetBits-1:0] data_rd_set_o,
     output logic [WayBits-1:0] data_rd_way_o,
     output logic [Banks-1:0] data_rd_bank_mask_o,
+    output logic [Banks-1:0] data_rd_claim_o,  // banks the stage-2 operation may read
     input logic [Banks-1:0][WordBits-1:0] data_rd_data_i,
     input logic [Banks-1:0][EccWords-1:0] data_rd_poison_i,
     output logic data_wr_valid_o,
@@ -394,6 +395,7 @@ module dz_pipe_main #(
       .data_rd_set_o      (data_rd_set_o),
       .data_rd_way_o      (data_rd_way_o),
       .data_rd_bank_mask_o(data_rd_bank_mask_o),
+      .data_rd_claim_o    (data_rd_claim_o),
       .smb_lk_line_o      (smb_lk_line_o),
       .rq_lk_line_o       (rq_lk_line_o),
       .rq_lk_hit_i        (rq_lk_hit_i),

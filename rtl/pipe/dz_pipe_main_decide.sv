@@ -63,6 +63,7 @@ module dz_pipe_main_decide #(
     output logic [SetBits-1:0] data_rd_set_o,
     output logic [WayBits-1:0] data_rd_way_o,
     output logic [Banks-1:0] data_rd_bank_mask_o,
+    output logic [Banks-1:0] data_rd_claim_o,
     // Store-merge buffer and replay queue lookups
     output logic [LineAddr-1:0] smb_lk_line_o,
     output logic [LineAddr-1:0] rq_lk_line_o,
@@ -680,8 +681,26 @@ module dz_pipe_main_decide #(
   assign data_rd_bank_mask_o = s2_dec.data_banks;
   assign smb_rd_idx_o        = SmbBits'(s2_op_i.idx);
 
-  assign s2_dec_o            = s2_dec;
-  assign s2_ev_idx_o         = s2_ev_idx_q;
+  // Banks the stage-2 operation may read, from its registered kind alone. The bank write queues
+  // hold their drains on these banks, so the drain does not wait for the tag compare.
+  logic s2_may_read;
+
+  always_comb begin
+    case (s2_op_i.op)
+      DZ_MP_SNOOP, DZ_MP_LOAD, DZ_MP_DRAIN, DZ_MP_AMO_RD, DZ_MP_AMO_WR, DZ_MP_CBO,
+      DZ_MP_FLUSH: begin
+        s2_may_read = 1'b1;
+      end
+      default: begin
+        s2_may_read = 1'b0;
+      end
+    endcase
+  end
+
+  assign data_rd_claim_o = (s2_valid_i && s2_may_read) ? '1 : '0;
+
+  assign s2_dec_o        = s2_dec;
+  assign s2_ev_idx_o     = s2_ev_idx_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -689,6 +708,10 @@ module dz_pipe_main_decide #(
       s2_hit_vec
   ))
   else $error("dz_pipe_main_decide: a line hits in two ways");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   data_rd_en_o |-> (data_rd_bank_mask_o & ~data_rd_claim_o) == '0)
+  else $error("dz_pipe_main_decide: data read of a bank that was not claimed");
 `endif
 
 endmodule

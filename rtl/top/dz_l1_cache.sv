@@ -391,6 +391,7 @@ module dz_l1_cache #(
   logic [ SetBits-1:0]               mp_rd_set;
   logic [ WayBits-1:0]               mp_rd_way;
   logic [   Banks-1:0]               mp_rd_banks;
+  logic [   Banks-1:0]               mp_rd_claim;
   logic [   Banks-1:0][WordBits-1:0] mp_rd_data;
   logic [   Banks-1:0][EccWords-1:0] mp_rd_poison;
   logic                              mp_wr_valid;
@@ -426,6 +427,7 @@ module dz_l1_cache #(
       .mp_rd_set_i      (mp_rd_set),
       .mp_rd_way_i      (mp_rd_way),
       .mp_rd_bank_mask_i(mp_rd_banks),
+      .mp_rd_claim_i    (mp_rd_claim),
       .mp_rd_data_o     (mp_rd_data),
       .mp_rd_ce_o       (),
       .mp_rd_ue_o       (),
@@ -1419,6 +1421,7 @@ module dz_l1_cache #(
       .data_rd_set_o      (mp_rd_set),
       .data_rd_way_o      (mp_rd_way),
       .data_rd_bank_mask_o(mp_rd_banks),
+      .data_rd_claim_o    (mp_rd_claim),
       .data_rd_data_i     (mp_rd_data),
       .data_rd_poison_i   (mp_rd_poison),
       .data_wr_valid_o    (mp_wr_valid),

@@ -254,6 +254,7 @@ module dz_l2_cache #(
       .mp_rd_set_i      (mp_rd_set),
       .mp_rd_way_i      (mp_rd_way),
       .mp_rd_bank_mask_i(mp_rd_banks),
+      .mp_rd_claim_i    (mp_rd_en ? mp_rd_banks : '0),
       .mp_rd_data_o     (mp_rd_data),
       .mp_rd_ce_o       (),
       .mp_rd_ue_o       (mp_rd_ue),

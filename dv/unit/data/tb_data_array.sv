@@ -102,6 +102,7 @@ module tb_data_array #(
       .mp_rd_set_i      (mp_rd_set),
       .mp_rd_way_i      (mp_rd_way),
       .mp_rd_bank_mask_i(mp_rd_bank_mask),
+      .mp_rd_claim_i    (mp_rd_en ? mp_rd_bank_mask : '0),
       .mp_rd_data_o     (mp_rd_data),
       .mp_rd_ce_o       (mp_rd_ce),
       .mp_rd_ue_o       (mp_rd_ue),

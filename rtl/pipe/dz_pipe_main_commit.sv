@@ -82,6 +82,7 @@ module dz_pipe_main_commit #(
     output logic [WayBits-1:0] mshr_cmd_way_o,
     output dz_mshr_pkg::dz_mshr_op_e mshr_cmd_req_op_o,
     output logic mshr_cmd_store_o,
+    output logic mshr_cmd_prefetch_o,
     output logic mshr_done_valid_o,
     output logic [MshrBits-1:0] mshr_done_idx_o,
     output logic mshr_done_err_o,
@@ -249,7 +250,8 @@ module dz_pipe_main_commit #(
   assign mshr_cmd_line_o = s3_op_i.line;
   assign mshr_cmd_way_o = s3_dec_q.mshr_way;
   assign mshr_cmd_req_op_o = s3_dec_q.mshr_req;
-  assign mshr_cmd_store_o = (s3_op_i.op != DZ_MP_LOAD);
+  assign mshr_cmd_store_o = (s3_op_i.op != DZ_MP_LOAD) && (s3_op_i.op != DZ_MP_PREFETCH);
+  assign mshr_cmd_prefetch_o = (s3_op_i.op == DZ_MP_PREFETCH);
   assign mshr_done_valid_o = s3_valid_i && s3_dec_q.mshr_done;
   assign mshr_done_idx_o = s3_dec_q.mshr_idx;
   assign mshr_done_err_o = s3_op_i.inst_err;

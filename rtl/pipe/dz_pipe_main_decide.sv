@@ -15,6 +15,8 @@ module dz_pipe_main_decide #(
     localparam int unsigned Banks = dz_pkg::dz_banks(Cfg),
     localparam int unsigned Mshrs = Cfg.mshrs,
     localparam int unsigned MshrBits = dz_pkg::dz_mshr_bits(Cfg),
+    localparam int unsigned MshrCount = $clog2(Cfg.mshrs + 1),
+    localparam int unsigned PfReserve = dz_pipe_pkg::dz_pf_reserve(Cfg),
     localparam int unsigned EvictEntries = Cfg.evict_entries,
     localparam int unsigned EvictBits = dz_pkg::dz_log2(Cfg.evict_entries),
     localparam int unsigned EvictCount = $clog2(Cfg.evict_entries + 1),
@@ -90,6 +92,7 @@ module dz_pipe_main_decide #(
     input logic [Mshrs-1:0] mshr_ent_lost_i,
     input logic mshr_free_valid_i,
     input logic [MshrBits-1:0] mshr_free_idx_i,
+    input logic [MshrCount-1:0] mshr_free_count_i,
     // Eviction buffer
     output logic [LineAddr-1:0] ev_lk_line_o,
     input logic ev_lk_hit_i,
@@ -293,6 +296,11 @@ module dz_pipe_main_decide #(
 
   assign s2_mshr_free = (mshr_free_valid_i && !s3_mshr_alloc_i) || s3_mshr_release_i;
   assign s2_ev_free   = (ev_free_count_i > (s3_ev_alloc_i ? EvictCount'(1) : EvictCount'(0)));
+
+  // A prefetch leaves the specification's reserve of MSHRs free for demand misses
+  logic s2_pf_mshr_ok;
+
+  assign s2_pf_mshr_ok = mshr_free_count_i > MshrCount'(PfReserve + (s3_mshr_alloc_i ? 1 : 0));
 
   // Snoop answer from the array state and from an eviction entry
   logic [4:0] s2_snp_cr;
@@ -660,6 +668,17 @@ module dz_pipe_main_decide #(
         s2_dec.plru_wr = 1'b1;
       end
 
+      DZ_MP_PREFETCH: begin
+        // Only an allocation is kept; every other outcome drops the prefetch
+        if (!s2_hit && s2_pf_mshr_ok) begin
+          s2_dec = miss_path(s2_dec, 1'b0, 1'b0);
+          if (!s2_dec.mshr_cmd || (s2_dec.mshr_op != DZ_MSHR_CMD_ALLOC)) begin
+            s2_dec          = '0;
+            s2_dec.rsp_kind = DZ_SR_DONE;
+          end
+        end
+      end
+
       DZ_MP_CLEAN: begin
         if (s2_hit && ((s2_hit_state == DZ_STATE_UD) || (s2_hit_state == DZ_STATE_SD))) begin
           s2_dec.tag_wr    = 1'b1;
@@ -681,14 +700,24 @@ module dz_pipe_main_decide #(
   assign data_rd_bank_mask_o = s2_dec.data_banks;
   assign smb_rd_idx_o        = SmbBits'(s2_op_i.idx);
 
-  // Banks the stage-2 operation may read, from its registered kind alone. The bank write queues
-  // hold their drains on these banks, so the drain does not wait for the tag compare.
+  // Banks the stage-2 operation may read, from its kind and the registered lookups only. The bank
+  // write queues hold their drains on these banks, so the drain does not wait for the tag compare.
+  // A replayed load or a prefetch reads only a victim, which needs a free MSHR and a line neither
+  // pending nor in the eviction buffer. A store or atomic whose line is in the eviction buffer waits unread.
   logic s2_may_read;
 
   always_comb begin
     case (s2_op_i.op)
-      DZ_MP_SNOOP, DZ_MP_LOAD, DZ_MP_DRAIN, DZ_MP_AMO_RD, DZ_MP_AMO_WR, DZ_MP_CBO,
-      DZ_MP_FLUSH: begin
+      DZ_MP_LOAD: begin
+        s2_may_read = s2_mshr_free && !s2_mshr_hit_q && !s2_ev_hit_q;
+      end
+      DZ_MP_PREFETCH: begin
+        s2_may_read = s2_mshr_free && !s2_mshr_hit_q && !s2_ev_hit_q && s2_pf_mshr_ok;
+      end
+      DZ_MP_DRAIN, DZ_MP_AMO_RD, DZ_MP_AMO_WR: begin
+        s2_may_read = !s2_ev_hit_q;
+      end
+      DZ_MP_SNOOP, DZ_MP_CBO, DZ_MP_FLUSH: begin
         s2_may_read = 1'b1;
       end
       default: begin

@@ -508,6 +508,8 @@ Where snoops meet local requests
    * - a live LR reservation inside its window
      - the snoop waits until the window ends (see Atomics)
 
+A WriteBack, WriteClean or Evict of a line is not issued on AW while a snoop of that line is waiting for its CR handshake. The CR of a snoop answered from the line, or from its eviction entry, therefore reaches the interconnect before the write.
+
 A snoop never waits for data of this cache's own outstanding reads, so no cycle of waits forms through the interconnect.
 
 Requirements on the interconnect

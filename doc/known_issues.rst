@@ -13,25 +13,68 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``top_reset``, ``top_rand_c4``, ``top_rand_atomics_c4``, ``top_b4_rand_stores_c2``, ``top_b7_rand_c2``
-     - an SC succeeds without a live reservation. One known cause is an NC or device SC between an LR and a cacheable SC, which does not clear the reservation. ``top_b7_rand_c2`` also ends in a hang reported by the watchdog
-   * - ``top_r3_snoop_aw``, ``top_b2_rand_c2``, ``top_b4_rand_c2``
-     - a snoop to a line that the port monitor tracks as Invalid is answered as if the line were held (for example CR 11000 to a CleanShared). ``top_b2_rand_c2`` also has loads that return a value no legal write holds. Not yet diagnosed
-   * - ``top_rand_busy_c4``
-     - an LR returns a value older than its core's own earlier write, and the run later hangs
-   * - ``top_b6_rand_c2``, ``top_b6_snoop_matrix``
+   * - ``top_rand_c1``, ``top_rand_c2``, ``top_rand_c4``, ``top_rand_stores_c4``, ``top_b4_rand_c2``, ``top_b4_rand_stores_c2``, ``top_b7_rand_c2``, and every ``top_*long_*`` test at builds 0, 4 and 7
+     - an SC succeeds although an older NC or device SC of the same core has cleared the reservation (for example in ``top_rand_c1``: LR 0x104050, SC DEVICE 0x900038, SC 0x104050 answered 0). ``top_rand_c1``, ``top_rand_c2`` and ``top_rand_stores_c4`` passed before the main-pipe split only because their timing did not meet the case
+   * - ``top_rand_busy_c4``, ``top_b7_rand_c2``, and most ``top_*long_*`` tests
+     - a CBO_ZERO that follows a store to the same line, while the line is not held Unique, is never answered after the line's fill, so it and the loads behind it hang until the watchdog
+   * - ``top_rand_busy_c4``, ``top_*long_*``
+     - an LR younger than a CBO_ZERO of its line returns the data from before the zero (the CBO_ZERO is answered after the LR)
+   * - ``top_long_mix_b``, ``top_long_nc``, ``top_b2_long_reset`` and other ``top_*long_*`` tests
+     - a CBO_ZERO is answered although its line never became Unique (it was evicted, or a snoop made it Shared, before the zero was written), and the zeros are lost: a younger load or AMO of the same core returns the old data
+   * - ``top_b2_rand_c2``, ``top_b2_long_*``
+     - a load accepted in the same cycle as an AMO to the same bytes returns the value from before the AMO. CBO_CLEAN of a SharedDirty line issues WriteClean and CleanShared for the line at once, which the ACE checker stops as a second transaction to one line
+   * - ``top_b2_long_atomics``, ``top_b2_long_errors``
+     - the eviction buffer allocates a second entry for a line whose WriteClean is still open (the unit's own assertion, "allocation of a line that already has an entry")
+   * - ``top_*long_*``
+     - some runs also have loads that return a value older than their core's own earlier store. The three we traced are the lost CBO_ZERO above. The others are not yet traced
+   * - ``top_b6_rand_c2``, ``top_b6_snoop_matrix``, ``top_b6_long_*``
      - the testbench at build 6 (16 ways, 128-byte lines, 32 MSHRs) does not compile within the 12-minute build budget, because Verilator turns the L1 at this build into about 330 MB of C++
+   * - ``feat_ecc_ce``, ``feat_ecc_tag``
+     - a corrected data word or tag entry is not written back, so CE_COUNT grows with every read of it. Correctable tag errors are not logged or counted, and a double-bit error in one tag copy is not repaired from the other. ERR_SYNDROME reads zero for data errors
+   * - ``feat_ecc_ue_clean``
+     - a clean line with a double-bit error is not invalidated, so every later load of it answers ``DZ_ERR_ECC``
+   * - ``feat_ecc_poison``, ``feat_ecc_victim``, ``feat_flush_poison``, ``feat_ecc_rand_double``
+     - a dirty line with a double-bit error is not kept poisoned: the second load answers ``DZ_ERR_NONE``, and a later victim choice trips the assertion that no poisoned victim reaches the eviction buffer. ``feat_ecc_rand_double`` also sees a snoop answered without data from a dirty line
+   * - ``feat_ecc_scrub``
+     - the scrubber is not connected as a main-pipe source
+   * - ``feat_ecc_rand_single``, ``feat_flush_rand``
+     - an LR after its own core's CBO_ZERO of the line returns the data from before the zero. ``feat_flush_rand`` also has an SC that succeeds without a reservation (see the first row)
+   * - ``feat_pf_random``
+     - hangs with a CBO_ZERO and a load of its line waiting (the prefetcher is not connected, so this is the plain random mix)
+   * - ``feat_pf_stream``
+     - the prefetcher is not connected, so PF_EN has no effect and nothing is prefetched
+   * - ``feat_regs``
+     - CACHE_EN=0 does not make cacheable requests non-cacheable. A CBO_FLUSH of a clean line held Unique issues no Evict with EVICT_EN set. A load whose fill fails logs SOURCE 1 (store or atomic) in ERR_TYPE
+   * - ``feat_ord_release_err``
+     - a release atomic does not return the bus-error report of an earlier failed store (only a fence does)
+   * - ``feat_ord_zero_shared``
+     - CBO_ZERO of a line held Shared issues CleanUnique instead of MakeUnique
+
+Cover points not hit
+====================
+
+The cover points of the top-level testbench (``verification.rst``) that no run of a build hit, summed over that build's tests in ``make test``:
+
+- ``snoop_<type>_on_poisoned`` (every snoop type), at every build: no top-level test makes a line poisoned through the ports.
+- ``snoop_vs_read_before_rack``, at every build: our interconnect never snoops a line between the first R beat and the RACK of a read of it, as the specification requires of it. The cache's behaviour in that case is not tested.
+- ``snoop_ReadOnce_on_UC``, ``snoop_ReadClean_on_UC``, ``snoop_ReadNotSharedDirty_on_UC``, ``snoop_ReadShared_on_UC``, ``snoop_MakeInvalid_on_UC``, ``snoop_MakeInvalid_on_SC`` and ``snoop_CleanInvalid_on_SC``, at every build: these snoops get the same CR from UC as from UD, or from SC as from I, and the monitor never knows that a line is UC rather than UD (a store may have dirtied it) or SC rather than I (clean lines are dropped silently), so a CR never singles out these states. ``top_snoop_matrix`` sets up each state and checks each answer directly.
+- ``eviction_writes_all_busy`` at build 0: the four eviction entries were never all open on ACE at once.
+- At builds 2, 4 and 7, ``r_error_on_coherent_read``, ``b_error_on_write``, ``reset_under_traffic`` and ``access_in_first_ready_cycle_after_reset``, and at build 2 also ``snoop_vs_clean_unique_pending``, ``snoop_vs_eviction_before_awvalid`` and the read snoops on SD and UD: the long tests that would reach them stop at one of the failures above first.
+- Build 6 does not build, so none of its points is hit.
 
 Not built or not measured
 =========================
 
-- L2: CBOs and NC accesses on the inner port are answered with ``DZ_ERR_BUS`` and have no effect. Early probes in the cycle after AC are not wired, so the 8-cycle CR figure is not met for lines an L1 holds. The whole-cache flush, scrubbing and logging of uncorrectable data errors are not built in the L2. A set whose ways are all poisoned or reserved retries instead of answering with an error. A freed MSHR wakes every waiter. The L2 has no top-level testbench beyond its smoke tests (``dv/unit/l2``), and the snoop CR latency of the L2 is not measured.
+- L2: CBOs and NC accesses on the inner port are answered with ``DZ_ERR_BUS`` and have no effect. The whole-cache flush, scrubbing, the write-back of corrected words, the invalidation of a clean line with an uncorrectable error and logging of data errors are not built in the L2. The L2 has no top-level testbench beyond its smoke tests (``dv/unit/l2``). The snoop CR latency of 8 cycles is measured only at the default build, with L1 answers whose last transfer comes 2 cycles after the probe (``l2_smoke_b1``). At build 5 a four-beat answer with data takes longer than the assumed 3 cycles, and CR comes 9 cycles after AC.
+- L2 snoops: a poisoned probe answer is tested only for ReadUnique (``l2_smoke_*``, Error and PassDirty on CR, memory not written). No test makes an L2 line uncorrectable under a snoop, and no test sends a poisoned answer to a snoop that keeps the line, so those outcomes are checked only by reading. No test fills the probe table so that a snoop waits for room. A snoop that meets an acquire's or a victim's probe job of its line waits for it, which the random snoop tests reach, but no test counts how often.
+- L2 acquires: no test makes every way of a set poisoned, so the ``DZ_ERR_ECC`` answer for that set is checked only by reading. The acquire queue's wake-ups are checked by the unit tests ``l2_replay_*`` only, because the L2 tests keep one acquire per L1 in flight and never run out of MSHRs or ways.
 - L1: the scrubber and the repair of an uncorrectable tag from the other copy are built as units but not connected as main-pipe sources. Corrected words are not written back. A clean line with an uncorrectable error is not invalidated. A release atomic does not return the bus-error report (only a fence does). A CBO_ZERO to a line held Shared uses CleanUnique instead of MakeUnique.
-- The core-port front end has two hazards found by reading, not yet tested: its separate NC load and store queues can reorder an NC load and a younger NC store, and a fence does not see an NC store still waiting in the front end.
-- Second review S2 and S6 in the L2 top: the probe table that reprobes a grant made after an early probe is built and unit-tested, but the L2 top sends no early probes yet (a snoop that needs a probe retries until the probe is answered), and no test checks that an L2 CR waits for the ECC check of the data it transfers.
+- The core-port front end has two hazards found by reading: its separate NC load and store queues can reorder an NC load and a younger NC store, and a fence does not see an NC store still waiting in the front end. ``feat_ord_nc`` and ``feat_ord_fence_nc`` build both cases (a store one cycle behind a load with the same ordering ID, and a fence behind that store) and pass, so the hazards are not seen at the port in those cases.
+- Second review S2 in the L2 top: the probe table's reprobe of a grant made after an early probe is unit-tested, but the L2 tests do not force such a grant between the AC handshake and the snoop's decision. The probe table's unit test runs the early-probe mode without the stage-4 answer, which only the L2 tests reach.
 - Second review S3: a fill answered with PassDirty and an error installs the line poisoned (``top_s3_error_fill_dirty``, unit test ``mshr_*``), but a flush or clean of a poisoned line is not tested, because no test can make a line poisoned through the ports.
-- ECC at the top level: no test injects array errors through the ports, so correction, poisoned lines (design review R8 and S3) and the scrubber are tested only in the array unit tests.
-- Timing: after synthesis the L1 default build meets 2.5 ns by only 38 ps at the slow corner, without wires, on the path from the main tag RAM through the stage-2 decision into the bank write-queue drain (``make synth``, ``doc/timing.rst``). That path is expected to fail after placement and should be pipelined in the RTL.
+- ECC at the top level: errors are injected by a testbench backdoor into the behavioral SRAM models (see the verification notes). The random ECC tests cannot tell which injected flips a hit consumed, so they check that no error is returned as good data and count the reports per set, not per flip.
+- Timing: after synthesis the L1 default build met 2.5 ns by only 38 ps at the slow corner, without wires, on the path from the main tag RAM through the stage-2 decision into the bank write-queue drain (``make synth``, ``doc/timing.rst``). The drain is now held on the banks that the stage-2 operation may read, decided from registered state, so it no longer waits for the compare, but ``make synth`` has not been re-run on that change. The data macro chip enable and address still follow the compare (+197 ps in the run above).
+- Prefetcher: no shipped test enables it yet. With PF_EN forced on at reset in a local copy, ``random`` at seeds 101 and 102 ends with "SC succeeded without a reservation" and ``random_stores`` at seed 104 with a load that returns a value no legal write holds. The same SC failure at seed 102 is also reported without the prefetcher once other timing changes, so it may be an LR/SC race that the prefetch traffic exposes. Neither case has been analysed.
 - Layout: ``make pnr`` has not been run to completion for any block. The L1 default is about 263,000 cells, past the 40,000 at which units are laid out one by one. The MSHR file was routed with no router DRC violations, but its post-route timing was not reported. Units that take type parameters need build wrappers before the flow can take them, and the data array (about 91,000 cells) and store-merge buffer (about 43,000) must be split first.
 - ``dz_pipe_l2_main.sv`` is over 1,000 lines and must be split to meet the house limit of about 600 lines of logic.
 - Coverage has not been measured, and mutant row 10 (replay queue) survives its unit test, so it is held out of CI (``doc/mutants.rst``).

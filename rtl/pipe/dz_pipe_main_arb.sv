@@ -323,6 +323,9 @@ module dz_pipe_main_arb #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    s1_valid_q && s2_valid_q |-> s1_set != s2_set)
   else $error("dz_pipe_main_arb: two operations on one set in stages 1 and 2");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pf_ready_o |-> pf_valid_i)
+  else $error("dz_pipe_main_arb: prefetch taken that was not offered");
 `endif
 
 endmodule

@@ -351,6 +351,17 @@ module dz_pipe_main_commit #(
       data_wr_space_i, 3
   ))
   else $error("dz_pipe_main_commit: data write issued without queue space");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   mshr_cmd_valid_o && mshr_cmd_prefetch_o |->
+                   (mshr_cmd_op_o == DZ_MSHR_CMD_ALLOC) && (mshr_cmd_req_op_o == DZ_MSHR_READ_SHARED))
+  else $error("dz_pipe_main_commit: prefetch with a command other than a ReadShared allocation");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   s3_valid_i && (s3_op_i.op == DZ_MP_PREFETCH) |->
+                   !s3_dec_q.tag_wr && !s3_dec_q.data_wr && !s3_dec_q.ev_snp && !s3_dec_q.resv_clear ||
+                   s3_dec_q.mshr_cmd)
+  else $error("dz_pipe_main_commit: dropped prefetch with a side effect");
 `endif
 
 endmodule

@@ -669,8 +669,9 @@ module dz_pipe_main_decide #(
       end
 
       DZ_MP_PREFETCH: begin
-        // Only an allocation is kept; every other outcome drops the prefetch
-        if (!s2_hit && s2_pf_mshr_ok) begin
+        // Only an allocation is kept; every other outcome drops the prefetch. A line with a
+        // buffered store is left to the store, which fetches it Unique.
+        if (!s2_hit && !s2_smb_hit_q && s2_pf_mshr_ok) begin
           s2_dec = miss_path(s2_dec, 1'b0, 1'b0);
           if (!s2_dec.mshr_cmd || (s2_dec.mshr_op != DZ_MSHR_CMD_ALLOC)) begin
             s2_dec          = '0;

@@ -68,13 +68,12 @@ Not built or not measured
 - L2: CBOs and NC accesses on the inner port are answered with ``DZ_ERR_BUS`` and have no effect. The whole-cache flush, scrubbing, the write-back of corrected words, the invalidation of a clean line with an uncorrectable error and logging of data errors are not built in the L2. The L2 has no top-level testbench beyond its smoke tests (``dv/unit/l2``). The snoop CR latency of 8 cycles is measured only at the default build, with L1 answers whose last transfer comes 2 cycles after the probe (``l2_smoke_b1``). At build 5 a four-beat answer with data takes longer than the assumed 3 cycles, and CR comes 9 cycles after AC.
 - L2 snoops: a poisoned probe answer is tested only for ReadUnique (``l2_smoke_*``, Error and PassDirty on CR, memory not written). No test makes an L2 line uncorrectable under a snoop, and no test sends a poisoned answer to a snoop that keeps the line, so those outcomes are checked only by reading. No test fills the probe table so that a snoop waits for room. A snoop that meets an acquire's or a victim's probe job of its line waits for it, which the random snoop tests reach, but no test counts how often.
 - L2 acquires: no test makes every way of a set poisoned, so the ``DZ_ERR_ECC`` answer for that set is checked only by reading. The acquire queue's wake-ups are checked by the unit tests ``l2_replay_*`` only, because the L2 tests keep one acquire per L1 in flight and never run out of MSHRs or ways.
-- L1: the scrubber and the repair of an uncorrectable tag from the other copy are built as units but not connected as main-pipe sources. Corrected words are not written back. A clean line with an uncorrectable error is not invalidated. A release atomic does not return the bus-error report (only a fence does). A CBO_ZERO to a line held Shared uses CleanUnique instead of MakeUnique.
+- L1: the scrubber, the prefetcher and the repair of an uncorrectable tag from the other copy are built as units but not connected as main-pipe sources. Corrected words are not written back. A clean line with an uncorrectable error is not invalidated. A release atomic does not return the bus-error report (only a fence does). A CBO_ZERO to a line held Shared uses CleanUnique instead of MakeUnique.
 - The core-port front end has two hazards found by reading: its separate NC load and store queues can reorder an NC load and a younger NC store, and a fence does not see an NC store still waiting in the front end. ``feat_ord_nc`` and ``feat_ord_fence_nc`` build both cases (a store one cycle behind a load with the same ordering ID, and a fence behind that store) and pass, so the hazards are not seen at the port in those cases.
 - Second review S2 in the L2 top: the probe table's reprobe of a grant made after an early probe is unit-tested, but the L2 tests do not force such a grant between the AC handshake and the snoop's decision. The probe table's unit test runs the early-probe mode without the stage-4 answer, which only the L2 tests reach.
 - Second review S3: a fill answered with PassDirty and an error installs the line poisoned (``top_s3_error_fill_dirty``, unit test ``mshr_*``), but a flush or clean of a poisoned line is not tested, because no test can make a line poisoned through the ports.
 - ECC at the top level: errors are injected by a testbench backdoor into the behavioral SRAM models (see the verification notes). The random ECC tests cannot tell which injected flips a hit consumed, so they check that no error is returned as good data and count the reports per set, not per flip.
 - Timing: after synthesis the L1 default build met 2.5 ns by only 38 ps at the slow corner, without wires, on the path from the main tag RAM through the stage-2 decision into the bank write-queue drain (``make synth``, ``doc/timing.rst``). The drain is now held on the banks that the stage-2 operation may read, decided from registered state, so it no longer waits for the compare, but ``make synth`` has not been re-run on that change. The data macro chip enable and address still follow the compare (+197 ps in the run above).
-- Prefetcher: no shipped test enables it yet. With PF_EN forced on at reset in a local copy, ``random`` at seeds 101 and 102 ends with "SC succeeded without a reservation" and ``random_stores`` at seed 104 with a load that returns a value no legal write holds. The same SC failure at seed 102 is also reported without the prefetcher once other timing changes, so it may be an LR/SC race that the prefetch traffic exposes. Neither case has been analysed.
 - Layout: ``make pnr`` has not been run to completion for any block. The L1 default is about 263,000 cells, past the 40,000 at which units are laid out one by one. The MSHR file was routed with no router DRC violations, but its post-route timing was not reported. Units that take type parameters need build wrappers before the flow can take them, and the data array (about 91,000 cells) and store-merge buffer (about 43,000) must be split first.
 - ``dz_pipe_l2_main.sv`` is over 1,000 lines and must be split to meet the house limit of about 600 lines of logic.
 - Coverage has not been measured, and mutant row 10 (replay queue) survives its unit test, so it is held out of CI (``doc/mutants.rst``).

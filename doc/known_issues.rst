@@ -55,7 +55,7 @@ Cover points not hit
 
 The cover points of the top-level testbench (``verification.rst``) that no run of a build hit, summed over that build's tests in ``make test``:
 
-- ``snoop_<type>_on_poisoned`` (every snoop type), at every build: no top-level test makes a line poisoned through the ports.
+- ``snoop_<type>_on_poisoned`` (every snoop type), at every build: no run gets a line into the poisoned state (the ECC feature tests that try fail first, see above).
 - ``snoop_vs_read_before_rack``, at every build: our interconnect never snoops a line between the first R beat and the RACK of a read of it, as the specification requires of it. The cache's behaviour in that case is not tested.
 - ``snoop_ReadOnce_on_UC``, ``snoop_ReadClean_on_UC``, ``snoop_ReadNotSharedDirty_on_UC``, ``snoop_ReadShared_on_UC``, ``snoop_MakeInvalid_on_UC``, ``snoop_MakeInvalid_on_SC`` and ``snoop_CleanInvalid_on_SC``, at every build: these snoops get the same CR from UC as from UD, or from SC as from I, and the monitor never knows that a line is UC rather than UD (a store may have dirtied it) or SC rather than I (clean lines are dropped silently), so a CR never singles out these states. ``top_snoop_matrix`` sets up each state and checks each answer directly.
 - ``eviction_writes_all_busy`` at build 0: the four eviction entries were never all open on ACE at once.

@@ -167,7 +167,7 @@ Test time
      - about 730
      - 6
 
-A long test of 20,000 operations therefore takes 30 to 45 seconds once it runs to its end. Today almost every long test stops early at a known failure. The directed top-level tests take 0.2 to 3 seconds each. The builds dominate: build 6 alone holds one job for its 12-minute budget, so the runner starts it first, and the other four builds run beside it. A full ``make test`` has not been timed on a quiet machine.
+A long test of 20,000 operations therefore takes 30 to 45 seconds once it runs to its end. Today almost every long test stops early at a known failure. The directed top-level tests take 0.2 to 3 seconds each. The builds dominate: build 6 alone holds one job for its 12-minute budget, so the runner starts it first, and the other four builds run beside it. A full ``make test`` has not been timed: on this machine the load rose to 40 to 60 while we tried, and four testbench builds side by side then took more than 40 minutes each, so the figure would say nothing about the suite.
 
 Cover points
 ============

@@ -124,7 +124,7 @@ Every L1 build runs the ``top_*long_*`` tests, each of 20,000 core operations ac
 
 - The address pool has one or two sets holding one to three lines more than the ways, so lines collide and are evicted, and ``mshrs`` + 4 lines spread over other sets, so every MSHR can be busy. Between 40% and 90% of the accesses go to the colliding lines.
 - Every ACE channel has random backpressure (AR, AW, W, CR and CD ready 40% to 100% of cycles, gaps in R, B and AC), and the cores leave random gaps between requests.
-- The flavors weight the mix: ``mix`` (loads, stores, atomics, LR/SC, CBOs, fences, NC and device accesses with exclusives), ``atomics``, ``cbo``, ``nc``, ``phantom`` (snoops of every read type, CleanShared and CleanInvalid from a master that is not modelled), ``busy`` (no gaps, slow interconnect), ``errors`` (R and B errors at 1 to 5 per thousand), ``plain`` (no LR/SC, NC accesses or CBO_ZERO, so it does not meet the known SC and CBO_ZERO failures) and ``reset`` (four resets in mid-traffic, each followed by requests waiting for the first cycle after the sweep).
+- The flavors weight the mix: ``mix`` (loads, stores, atomics, LR/SC, CBOs, fences, NC and device accesses with exclusives), ``atomics``, ``cbo``, ``nc``, ``phantom`` (snoops of every read type, CleanShared and CleanInvalid from a master that is not modelled), ``busy`` (no gaps, slow interconnect), ``errors`` (R and B errors at 1 to 5 per thousand) and ``reset`` (four resets in mid-traffic, each followed by requests waiting for the first cycle after the sweep).
 
 With R errors on, a store whose line fill failed may be dropped. The model then treats every store and CBO_ZERO of that core and line that is younger than its last answered fence as possibly dropped: a load may return the value before it, and the final image may lack it.
 

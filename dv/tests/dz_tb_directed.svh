@@ -1171,12 +1171,6 @@
           u_ic.ready_pct = 20 + $urandom_range(30);
           u_ic.gap_pct = 30 + $urandom_range(30);
         end
-        // Without LR/SC, NC accesses and CBO_ZERO
-        "plain": begin
-          mix.lrsc = 0;
-          mix.nc = 0;
-          mix.zero = 0;
-        end
         "errors": begin
           model.allow_bus_err = 1;
           u_ic.set_error_rates(1 + $urandom_range(4), 1 + $urandom_range(4));
@@ -1274,7 +1268,6 @@
         "long_phantom":         t_long("phantom");
         "long_busy":            t_long("busy");
         "long_errors":          t_long("errors");
-        "long_plain":           t_long("plain");
         "long_reset":           t_long_reset();
         default: begin
           if (feature_test(name)) run_feature_test(name);

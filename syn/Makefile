@@ -49,10 +49,18 @@ timing:
 	@cat $(call REPORTS,$(SYNTH_TOP),$(SYNTH_BUILD))/synth_summary.txt
 
 # LAYOUT
+# PNR_STAGE=gp stops after global placement and times it with wires estimated from placement
 pnr: check-flow
 	@set -e; for unit in $(PNR_UNITS); do \
 	  echo "pnr $$unit $(PNR_STAGE)"; \
-	  $(call FLOW,$$unit,$(PNR_BUILD)) $(PNR_STAGE); \
+	  if [ "$(PNR_STAGE)" = gp ]; then \
+	    $(call FLOW,$$unit,$(PNR_BUILD)) $(OUT)/results/asap7/$$unit/base/3_3_place_gp.odb; \
+	    $(call FLOW,$$unit,$(PNR_BUILD)) run RUN_SCRIPT=$(ROOT)/syn/place_timing.tcl \
+	      RUN_LOG_NAME_STEM=3_3_place_gp_timing; \
+	    cat $(OUT)/reports/asap7/$$unit/base/place_gp_summary.txt; \
+	  else \
+	    $(call FLOW,$$unit,$(PNR_BUILD)) $(PNR_STAGE); \
+	  fi; \
 	done
 
 clean:

@@ -181,48 +181,45 @@ module dz_data_bank_queue #(
   assign head_data_o = head.word.data;
   assign head_poison_o = head.word.poison;
 
-  // SET MATCH
-  // Both sets are compared ahead of the late lookup enables
-  select_t               lp_set_match;
-  select_t               mp_set_match;
-  select_t               set_match;
-  select_t               wrapped;  // below the read pointer, so pushed after the rest
-  logic    [IdxBits-1:0] lookup_set;
+  // YOUNGEST MATCH PER WAY
+  // Both pipes' lookups are resolved in full and the late lookup enables only
+  // pick the result at the registers. Wrapped entries are younger than the
+  // ones at or after the head, and a push in the lookup cycle is the youngest.
+  select_t            wrapped;  // below the read pointer, so pushed after the rest
+  select_t [Ways-1:0] in_way;
+  logic    [Ways-1:0] lp_hit;
+  logic    [Ways-1:0] mp_hit;
+  select_t [Ways-1:0] lp_select;
+  select_t [Ways-1:0] mp_select;
 
-  for (genvar slot = 0; slot < Entries; slot++) begin : gen_match
-    assign lp_set_match[slot] = valid_q[slot] && (entries_q[slot].set == lp_set_i);
-    assign mp_set_match[slot] = valid_q[slot] && (entries_q[slot].set == mp_set_i);
-  end
+  function automatic select_t youngest(select_t match);
+    return last_one(((match & wrapped) != '0) ? (match & wrapped) : match);
+  endfunction
 
   assign wrapped = rd_sel_q - 1'b1;
 
   always_comb begin
-    if (lp_lookup_i) begin
-      set_match  = lp_set_match;
-      lookup_set = lp_set_i;
-    end else begin
-      set_match  = mp_set_match;
-      lookup_set = mp_set_i;
-    end
-  end
-
-  // YOUNGEST MATCH PER WAY
-  // Wrapped entries are younger than the ones at or after the head, and a push
-  // in the lookup cycle is the youngest of all.
-  logic    [Ways-1:0] hit;
-  select_t [Ways-1:0] select;
-
-  always_comb begin
     for (int unsigned way = 0; way < Ways; way++) begin
-      select_t way_match;
+      select_t lp_match;
+      select_t mp_match;
       for (int unsigned slot = 0; slot < Entries; slot++) begin
-        way_match[slot] = set_match[slot] && (32'(entries_q[slot].way) == way);
+        in_way[way][slot] = valid_q[slot] && (32'(entries_q[slot].way) == way);
+        lp_match[slot]    = in_way[way][slot] && (entries_q[slot].set == lp_set_i);
+        mp_match[slot]    = in_way[way][slot] && (entries_q[slot].set == mp_set_i);
       end
-      hit[way]    = way_match != '0;
-      select[way] = last_one(((way_match & wrapped) != '0) ? (way_match & wrapped) : way_match);
-      if (push_i && (push_set_i == lookup_set) && (32'(push_way_i) == way)) begin
-        hit[way]    = 1'b1;
-        select[way] = wr_sel_q;
+      lp_hit[way]    = lp_match != '0;
+      mp_hit[way]    = mp_match != '0;
+      lp_select[way] = youngest(lp_match);
+      mp_select[way] = youngest(mp_match);
+      if (push_i && (32'(push_way_i) == way)) begin
+        if (push_set_i == lp_set_i) begin
+          lp_hit[way]    = 1'b1;
+          lp_select[way] = wr_sel_q;
+        end
+        if (push_set_i == mp_set_i) begin
+          mp_hit[way]    = 1'b1;
+          mp_select[way] = wr_sel_q;
+        end
       end
     end
   end
@@ -238,14 +235,16 @@ module dz_data_bank_queue #(
       lp_hit_q <= '0;
       mp_hit_q <= 1'b0;
     end else begin
-      lp_hit_q <= lp_lookup_i ? hit : '0;
-      mp_hit_q <= mp_lookup_i && hit[mp_way_i];
+      lp_hit_q <= lp_lookup_i ? lp_hit : '0;
+      mp_hit_q <= mp_lookup_i && mp_hit[mp_way_i];
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (lp_lookup_i || mp_lookup_i) begin
-      select_q <= select;
+    if (lp_lookup_i) begin
+      select_q <= lp_select;
+    end else if (mp_lookup_i) begin
+      select_q <= mp_select;
     end
     if (mp_lookup_i) begin
       mp_way_q <= mp_way_i;

@@ -28,7 +28,7 @@ Failing tests
    * - ``l2tb_s6_poison_b1``
      - snoops to a line that an L1 answered with poison do not follow the snoop table's poisoned row: a ReadShared is answered W S E D and the line kept, where the table gives I with W P E D, and a CleanInvalid is answered W P E D and the line given up, where the table keeps it poisoned with W E. After that CleanInvalid, memory still holds the old data and a later GetShared from the other L1 is granted it without an error
    * - ``l2tb_rand_b5_s501``, ``l2tb_rand_b5_s502``, ``l2tb_rand_b5_s503``, ``l2tb_rand_reset_b5_s504``, ``l2tb_rand_b3_s301``, ``l2tb_rand_b3_s302``, ``l2tb_rand_reset_b3_s303``
-     - not yet run on the current RTL, whose early probes landed just before; the builds at 5 and 3 are being measured
+     - the testbench builds at 5 (four L2s) and 3 (three L2s) did not finish within the 12-minute build budget on the shared machine (load average about 38 on 8 cores, the two built side by side at ``-j 2``, C++ at ``-O0``), and a second attempt with a 30-minute budget had not finished 20 minutes in. Their tests have not run on the current RTL. The build at 1 took 5.5 to 9 minutes under the same load
    * - ``l2tb_cbo_b1``, ``l2tb_uncached_b1``, ``l2tb_rand_full_b1_s105``, ``l2tb_rand_full_b5_s505``
      - CBO and uncached requests on the inner port are answered with ``DZ_ERR_BUS`` (not built)
    * - ``feat_ecc_ce``, ``feat_ecc_tag``

@@ -66,6 +66,7 @@ Not built or not measured
 =========================
 
 - L2: CBOs and NC accesses on the inner port are answered with ``DZ_ERR_BUS`` and have no effect. The whole-cache flush, scrubbing, the write-back of corrected words, the invalidation of a clean line with an uncorrectable error and logging of data and tag errors (only bus errors are logged) are not built in the L2. The stride prefetcher and its APB controls are not connected in the L2. Snoops that wait for the B of an eviction entry, and acquires that wait for a Put still in flight, are retried rather than woken. The snoop CR latency of 8 cycles is measured only at the default build, with L1 answers whose last transfer comes 2 cycles after the probe (``l2_smoke_b1``). At build 5 a four-beat answer with data takes longer than the assumed 3 cycles, and CR comes 9 cycles after AC.
+- L2 snoops with a poisoned L1 answer: the CR is the dirty-line row with Error added, so a CleanInvalid or CleanShared passes the poisoned data with PassDirty and a CleanInvalid invalidates the L2 line. The interconnect drops poisoned data, so a later read of the line returns memory's stale copy as good data (found by the L2 testbench, ``s6`` seed 26). The specification's poisoned-line row (for CleanInvalid: the line stays poisoned, CR W E) should be used instead.
 - L2 snoops: a poisoned probe answer is tested only for ReadUnique (``l2_smoke_*``, Error and PassDirty on CR, memory not written). No test makes an L2 line uncorrectable under a snoop, and no test sends a poisoned answer to a snoop that keeps the line, so those outcomes are checked only by reading. No test fills the probe table so that a snoop waits for room. A snoop that meets an acquire's or a victim's probe job of its line waits for it, which the random snoop tests reach, but no test counts how often.
 - L2 acquires: no test makes every way of a set poisoned, so the ``DZ_ERR_ECC`` answer for that set is checked only by reading. The acquire queue's wake-ups are checked by the unit tests ``l2_replay_*`` only, because the L2 tests keep one acquire per L1 in flight and never run out of MSHRs or ways.
 - L1: the scrubber, the prefetcher and the repair of an uncorrectable tag from the other copy are built as units but not connected as main-pipe sources. Corrected words are not written back. A clean line with an uncorrectable error is not invalidated. A release atomic does not return the bus-error report (only a fence does). A CBO_ZERO to a line held Shared uses CleanUnique instead of MakeUnique.

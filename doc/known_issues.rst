@@ -73,11 +73,10 @@ Not built or not measured
 - L1 core port: an LR waits for every CBO and fence taken before it, not only for a CBO_ZERO of its line, and a load taken in the same cycle as an AMO or SC waits for the whole atomic. Both cost cycles only; neither is measured.
 - L1 eviction: an eviction entry does not raise AWVALID while any snoop to its line is in the snoop queue, dispatched or not, or waits for its CR handshake. Under a stream of snoops to one line this delays the write without a stated bound. No test measures it.
 - L1 wake-ups: the atomics unit, the maintenance engine and the replay queue take an MSHR or eviction completion of the last three cycles as the completion they were told to wait for. When the index was freed and reused within those cycles, the waiter retries once too early and then waits again. The maintenance engine excludes an eviction entry that its own CBO allocated, because there a wrong wake-up answered the CBO before its write.
-- The replay queue issues lowest entry first, so a ready request can be passed over without bound while lower entries keep reissuing (found by the formal replay proof's cover). The specification gives no bound.
 - Second review S2 in the L2 top: the probe table's reprobe of a grant made after an early probe is unit-tested, and ``l2tb_s2_grant_after_probe_b1`` sends invalidating snoops 0 to 15 cycles after an L1's request of a line the L2 holds, but no test checks from the ports that a grant fell between the early probe and the snoop's decision. The probe table's unit test runs the early-probe mode without the stage-4 answer, which only the L2 tests reach.
 - Second review S3: a fill answered with PassDirty and an error installs the line poisoned (``top_s3_error_fill_dirty``, unit test ``mshr_*``), but a flush or clean of a poisoned line is not tested, because no test can make a line poisoned through the ports.
 - ECC at the top level: errors are injected by a testbench backdoor into the behavioral SRAM models (see the verification notes). The random ECC tests cannot tell which injected flips a hit consumed, so they check that no error is returned as good data and count the reports per set, not per flip.
-- Timing: the last measured L1 synthesis (``make synth`` on 24c61bd) fails 2.5 ns by 183 ps at the slow corner, without wires, with 290 failing endpoints, from the main tag RAM through the stage-2 decision into the bank write-queue lookup registers (``doc/timing.rst``). a58ef89 takes the lookup off that path and is proven equivalent in function, but its synthesis has not finished, so its slack is not measured. The drain decision on the same path is expected to fail after placement and should be decided from registered information.
+- Timing: the last measured L1 synthesis (``make synth`` on 24c61bd) fails 2.5 ns by 183 ps at the slow corner, without wires, with 290 failing endpoints, from the main tag RAM through the stage-2 decision into the bank write-queue lookup registers (``doc/timing.rst``). a58ef89 takes the lookup off that path and is proven equivalent in function, but its synthesis has not finished, so its slack is not measured. The drain is now held on the banks that the stage-2 operation may read, decided from registered state, so it no longer waits for the compare, but ``make synth`` has not been re-run on that change. The data macro chip enable and address still follow the compare.
 - Synthesis: the L2 default build does not synthesize. Yosys stops because the request array of the L2 replay queue (36 by 322 bits) is left to inference instead of sitting behind an SRAM wrapper.
 - Layout: ``make pnr`` has not been run to completion for any block. The L1 default is about 263,000 cells, past the 40,000 at which units are laid out one by one. The MSHR file was routed with no router DRC violations, but its post-route timing was not reported. Units that take type parameters need build wrappers before the flow can take them, and the data array (about 61,000 cells) and store-merge buffer (about 43,000) must be split first.
 - ``dz_pipe_l2_main.sv`` is over 1,000 lines and must be split to meet the house limit of about 600 lines of logic.

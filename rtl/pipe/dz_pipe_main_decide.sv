@@ -63,6 +63,7 @@ module dz_pipe_main_decide #(
     output logic [SetBits-1:0] data_rd_set_o,
     output logic [WayBits-1:0] data_rd_way_o,
     output logic [Banks-1:0] data_rd_bank_mask_o,
+    output logic [Banks-1:0] data_rd_claim_o,
     // Store-merge buffer and replay queue lookups
     output logic [LineAddr-1:0] smb_lk_line_o,
     output logic [LineAddr-1:0] rq_lk_line_o,
@@ -686,8 +687,33 @@ module dz_pipe_main_decide #(
   assign data_rd_bank_mask_o = s2_dec.data_banks;
   assign smb_rd_idx_o        = SmbBits'(s2_op_i.idx);
 
-  assign s2_dec_o            = s2_dec;
-  assign s2_ev_idx_o         = s2_ev_idx_q;
+  // Banks the stage-2 operation may read, from its kind and the registered lookups only. The bank
+  // write queues hold their drains on these banks, so the drain does not wait for the tag compare.
+  // A replayed load reads only a victim, which needs a free MSHR and a line neither pending nor in
+  // the eviction buffer. A store or atomic whose line is in the eviction buffer waits unread.
+  logic s2_may_read;
+
+  always_comb begin
+    case (s2_op_i.op)
+      DZ_MP_LOAD: begin
+        s2_may_read = s2_mshr_free && !s2_mshr_hit_q && !s2_ev_hit_q;
+      end
+      DZ_MP_DRAIN, DZ_MP_AMO_RD, DZ_MP_AMO_WR: begin
+        s2_may_read = !s2_ev_hit_q;
+      end
+      DZ_MP_SNOOP, DZ_MP_CBO, DZ_MP_FLUSH: begin
+        s2_may_read = 1'b1;
+      end
+      default: begin
+        s2_may_read = 1'b0;
+      end
+    endcase
+  end
+
+  assign data_rd_claim_o = (s2_valid_i && s2_may_read) ? '1 : '0;
+
+  assign s2_dec_o        = s2_dec;
+  assign s2_ev_idx_o     = s2_ev_idx_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -695,6 +721,10 @@ module dz_pipe_main_decide #(
       s2_hit_vec
   ))
   else $error("dz_pipe_main_decide: a line hits in two ways");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   data_rd_en_o |-> (data_rd_bank_mask_o & ~data_rd_claim_o) == '0)
+  else $error("dz_pipe_main_decide: data read of a bank that was not claimed");
 `endif
 
 endmodule

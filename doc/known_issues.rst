@@ -77,6 +77,7 @@ Not built or not measured
 - Second review S3: a fill answered with PassDirty and an error installs the line poisoned (``top_s3_error_fill_dirty``, unit test ``mshr_*``), but a flush or clean of a poisoned line is not tested, because no test can make a line poisoned through the ports.
 - ECC at the top level: errors are injected by a testbench backdoor into the behavioral SRAM models (see the verification notes). The random ECC tests cannot tell which injected flips a hit consumed, so they check that no error is returned as good data and count the reports per set, not per flip.
 - Timing: the last measured L1 synthesis (``make synth`` on 24c61bd) fails 2.5 ns by 183 ps at the slow corner, without wires, with 290 failing endpoints, from the main tag RAM through the stage-2 decision into the bank write-queue lookup registers (``doc/timing.rst``). a58ef89 takes the lookup off that path and is proven equivalent in function, but its synthesis has not finished, so its slack is not measured. The drain is now held on the banks that the stage-2 operation may read, decided from registered state, so it no longer waits for the compare, but ``make synth`` has not been re-run on that change. The data macro chip enable and address still follow the compare.
+- Area: the snoop unit keeps one line of CD data per AC slot. With three line buffers, taken at dispatch, it is about 14,000 cells smaller, but ``top_rand_c2`` (seed 102) then fails with an SC that succeeds without its reservation. The cause is not diagnosed.
 - Synthesis: the L2 default build does not synthesize. Yosys stops because the request array of the L2 replay queue (36 by 322 bits) is left to inference instead of sitting behind an SRAM wrapper.
 - Layout: ``make pnr`` has not been run to completion for any block. The L1 default is about 263,000 cells, past the 40,000 at which units are laid out one by one. The MSHR file was routed with no router DRC violations, but its post-route timing was not reported. Units that take type parameters need build wrappers before the flow can take them, and the data array (about 61,000 cells) and store-merge buffer (about 43,000) must be split first.
 - ``dz_pipe_l2_main.sv`` is over 1,000 lines and must be split to meet the house limit of about 600 lines of logic.

@@ -162,7 +162,7 @@ Cells by unit
      - 866
      - 866
 
-The snoop unit and the eight bank write queues together went from about 97,000 to about 53,000 cells. The bank write queues went from about 8,900 cells each to 5,049 at 24c61bd.
+The snoop unit and the eight bank write queues together went from about 97,000 to about 53,000 cells at 24c61bd. The snoop unit's part of that (about 13,500) has since been given back, see Line-sized state. The bank write queues went from about 8,900 cells each to 5,049 at 24c61bd.
 
 Critical paths
 --------------
@@ -222,7 +222,7 @@ Line-sized state is kept in flip-flops only where it is read in parallel. Every 
      - Before
      - After
      - RTL (before, after)
-   * - ``dz_snoop_unit``
+   * - ``dz_snoop_unit`` (three line buffers, since returned to one per slot)
      - 27,177 cells, 4,910 flops
      - 12,859 cells, 2,377 flops
      - 566a9bb, a0c1265
@@ -239,7 +239,7 @@ Line-sized state is kept in flip-flops only where it is read in parallel. Every 
      - not changed
      - e85d3bc
 
-The snoop unit kept one line of CD data per AC slot, eight lines at the L1 default. It now has three line buffers (fewer when the queue has fewer slots), because the line on CD, one answered line behind it and one in the main pipe are enough to keep CD busy with back-to-back lines. A slot takes a buffer when it is loaded into the main-pipe request register and gives it back on a retry, on an answer without DataTransfer, or when it retires. A buffer is kept free for each of the two oldest slots that has none, because only those can owe the next CR, so the oldest snoop is never held back by buffers and the resend bound of the snoop checker still holds. Only younger snoops can wait for a buffer.
+The snoop unit kept one line of CD data per AC slot, eight lines at the L1 default. It now has three line buffers (fewer when the queue has fewer slots), because the line on CD, one answered line behind it and one in the main pipe are enough to keep CD busy with back-to-back lines. A slot takes a buffer when it is loaded into the main-pipe request register and gives it back on a retry, on an answer without DataTransfer, or when it retires. A buffer is kept free for each of the two oldest slots that has none, because only those can owe the next CR, so the oldest snoop is never held back by buffers and the resend bound of the snoop checker still holds. Only younger snoops can wait for a buffer. With three buffers the snoop unit's own tests, its proof (``snoop.prove_s2``) and the snoop, stream and load-store rate top-level tests pass, but ``top_rand_c2`` (random, seed 102) fails with an SC that succeeds without its reservation, while it passes with one buffer per slot. The cause is not diagnosed, so the unit now keeps one buffer per slot (``Lines = Slots``), which dispatches exactly as before, and the saving above is not in the current RTL.
 
 Each bank write queue holds eight entries of set, way, one 64-bit word and its poison bit. The entries used to shift toward the head on every drain, and every read port (the head, four load-pipe ways and the main-pipe way) was a binary index into them. Entries now stay where they were pushed under one-hot read and write pointers, so a drain only rotates the read pointer. Every read port is an AND-OR of the entries under a one-hot select, and the youngest match of each way is registered as one-hot. The main pipe and the load pipe never look up one bank in the same cycle, so both lookups are resolved in full and share the lookup registers, and the main-pipe word is taken from the load-pipe word of its way.
 

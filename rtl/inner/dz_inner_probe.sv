@@ -37,6 +37,7 @@ module dz_inner_probe #(
     input logic close_answer_i,  // the snoop is answered by the pipe or by the done output
     input logic close_silent_i,  // the snoop needs nothing from the entry
     input logic close_merge_i,  // L1 data stays in the L2 line under the snoop's state rule
+    input logic close_always_i,  // the line's state is settled by the merge, data or not
     input logic [3:0] close_snoop_i,
     input logic [LineBits-1:0] close_data_i,  // L2 copy, for an answer without L1 data
     input logic close_poison_i,
@@ -83,6 +84,7 @@ module dz_inner_probe #(
     output logic done_early_o,  // the owning snoop waits for this entry
     output logic done_silent_o,  // nothing to merge or answer
     output logic done_merge_o,  // merge under the snoop's state rule
+    output logic done_always_o,  // merge even without data
     output logic [3:0] done_snoop_o,
     output logic [LineAddrBits-1:0] done_line_o,
     output logic done_has_data_o,
@@ -123,6 +125,7 @@ module dz_inner_probe #(
   entry_mask_t hold_q;  // owned entry whose snoop has not passed stage 3
   entry_mask_t silent_q;
   entry_mask_t merge_q;
+  entry_mask_t always_q;
   logic [3:0] snoop_q[Entries];
   port_mask_t need_q[Entries];  // probe still to be sent
   port_mask_t wait_q[Entries];  // probe sent, answer not yet seen
@@ -362,8 +365,8 @@ module dz_inner_probe #(
       close_idle[entry] = (need_q[entry] == '0) && (wait_q[entry] == '0) &&
           ((close_mask_i & ~asked_q[entry]) == '0);
       close_now[entry] = close_hit[entry] && close_answer_i && (close_silent_i || close_idle[entry]);
-      close_end[entry] = close_now[entry] &&
-          (close_silent_i ? close_idle[entry] : !(close_merge_i && has_data_q[entry]));
+      close_end[entry] = close_now[entry] && (close_silent_i ? close_idle[entry] :
+          !(close_merge_i && has_data_q[entry]) && !close_always_i);
       if (close_hit[entry] && close_answer_i && !close_silent_i && close_idle[entry]) begin
         close_done_o     = 1'b1;
         close_has_data_o = has_data_q[entry];
@@ -437,6 +440,7 @@ module dz_inner_probe #(
       hold_q       <= '0;
       silent_q     <= '0;
       merge_q      <= '0;
+      always_q     <= '0;
       has_data_q   <= '0;
       poison_q     <= '0;
       pipe_ready_q <= 1'b0;
@@ -456,6 +460,7 @@ module dz_inner_probe #(
           hold_q[entry]     <= pipe_snoop_i;
           silent_q[entry]   <= 1'b0;
           merge_q[entry]    <= 1'b0;
+          always_q[entry]   <= 1'b0;
           need_q[entry]     <= pipe_mask_i;
           wait_q[entry]     <= '0;
           asked_q[entry]    <= '0;
@@ -469,6 +474,7 @@ module dz_inner_probe #(
           hold_q[entry]     <= 1'b1;
           silent_q[entry]   <= 1'b0;
           merge_q[entry]    <= 1'b0;
+          always_q[entry]   <= 1'b0;
           need_q[entry]     <= early_mask_i & ~early_direct;
           wait_q[entry]     <= early_direct;
           asked_q[entry]    <= early_direct;
@@ -486,7 +492,8 @@ module dz_inner_probe #(
             hold_q[entry] <= 1'b0;
             if (close_answer_i) begin
               watch_q[entry] <= 1'b0;
-              merge_q[entry] <= close_merge_i && !close_silent_i;
+              merge_q[entry]  <= close_merge_i && !close_silent_i;
+              always_q[entry] <= close_always_i && !close_silent_i;
               if (close_now[entry]) begin
                 early_q[entry]  <= 1'b0;
                 silent_q[entry] <= close_silent_i;
@@ -600,6 +607,7 @@ module dz_inner_probe #(
   assign done_early_o    = early_q[done_idx_o];
   assign done_silent_o   = silent_q[done_idx_o];
   assign done_merge_o    = merge_q[done_idx_o];
+  assign done_always_o   = always_q[done_idx_o];
   assign done_snoop_o    = snoop_q[done_idx_o];
   assign done_line_o     = line_q[done_idx_o];
   assign done_has_data_o = has_data_q[done_idx_o];

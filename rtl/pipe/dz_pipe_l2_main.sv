@@ -61,6 +61,7 @@ module dz_pipe_l2_main #(
     input logic pd_early_i,  // its snoop waits for the answers
     input logic pd_silent_i,
     input logic pd_merge_i,
+    input logic pd_always_i,
     input logic [3:0] pd_snoop_i,
     output logic pd_wake_o,
     output logic [ProbeBits-1:0] pd_wake_idx_o,
@@ -123,6 +124,7 @@ module dz_pipe_l2_main #(
     output logic [Ports-1:0] prb_close_mask_o,
     output logic prb_close_silent_o,
     output logic prb_close_merge_o,
+    output logic prb_close_always_o,
     output logic [3:0] prb_close_snoop_o,
     output logic [LineBits-1:0] prb_close_data_o,
     output logic prb_close_poison_o,
@@ -338,7 +340,8 @@ module dz_pipe_l2_main #(
   logic pd_merge_take;
   logic pd_direct_take;
 
-  assign pd_direct = pd_silent_i || (pd_early_i && !(pd_has_data_i && pd_merge_i));
+  assign pd_direct = pd_silent_i ||
+                     (pd_early_i && !(pd_has_data_i && pd_merge_i) && !pd_always_i);
   assign pd_direct_take = pd_valid_i && pd_direct && (pd_silent_i || pd_free);
   assign pd_ok = pd_valid_i && !pd_direct && (!pd_early_i || pd_free) &&
                  !set_busy(pd_line_i[SetBits-1:0]) && writer_ok;
@@ -740,6 +743,22 @@ module dz_pipe_l2_main #(
       .state_o(s2_snp_state_dirty)
   );
 
+  // The answer when a probed L1 sends poisoned data: the poisoned-line row. The line stays
+  // here poisoned, so a ReadShared is answered as a ReadClean: the L1 keeps its Shared copy
+  // and the L2 must keep the line it is included in.
+  logic [3:0] s2_poison_snoop;
+  logic [4:0] s2_snp_cr_poison;
+
+  assign s2_poison_snoop = (s2_op_q.snoop == AcSnoopReadShared) ? AcSnoopReadClean :
+                           s2_op_q.snoop;
+
+  dz_pipe_snoop_resp u_snoop_poison (
+      .snoop_i(s2_poison_snoop),
+      .state_i(DZ_STATE_PD),
+      .cr_o   (s2_snp_cr_poison),
+      .state_o()
+  );
+
   // Directory decision of the operation
   dz_dir_req_e               s2_dir_req;
   logic        [DirBits-1:0] s2_dir_in;
@@ -860,7 +879,9 @@ module dz_pipe_l2_main #(
     logic [ProbeBits-1:0] snp_park_idx;
     logic                snp_close;    // the snoop's early probe job needs nothing from it
     logic                snp_merge;    // L1 data stays in the line after the snoop
+    logic                snp_always;   // the merge settles the line's state, data or not
     logic [4:0]          snp_cr_dirty;
+    logic [4:0]          snp_cr_poison;
     logic                grant;
     dz_gnt_op_e          gnt_op;
     dz_grant_e           gnt_grant;
@@ -1013,11 +1034,20 @@ module dz_pipe_l2_main #(
             // even when the directory lists no L1 any more, because an acquire's probe took
             // the line from the L1 after the early answer. A snoop without an early probe job
             // opens one now.
-            s2_dec.tag_dir      = (s2_snp_state == DZ_STATE_I) ? '0 : s2_dir_next;
-            s2_dec.snp_wait     = 1'b1;
-            s2_dec.snp_close    = 1'b0;
-            s2_dec.snp_merge    = s2_snp_state != DZ_STATE_I;
-            s2_dec.snp_cr_dirty = s2_snp_cr_dirty;
+            s2_dec.tag_dir       = (s2_snp_state == DZ_STATE_I) ? '0 : s2_dir_next;
+            s2_dec.snp_wait      = 1'b1;
+            s2_dec.snp_close     = 1'b0;
+            s2_dec.snp_merge     = s2_snp_state != DZ_STATE_I;
+            s2_dec.snp_cr_dirty  = s2_snp_cr_dirty;
+            s2_dec.snp_cr_poison = s2_snp_cr_poison;
+            // A CleanInvalid keeps a line whose L1 data comes back poisoned, so its state is
+            // left for the merge, which follows every answer
+            if (s2_op_q.snoop == AcSnoopCleanInvalid) begin
+              s2_dec.tag_state  = s2_hit_state;
+              s2_dec.tag_dir    = s2_dir_next;
+              s2_dec.snp_merge  = 1'b1;
+              s2_dec.snp_always = 1'b1;
+            end
             s2_dec.prb_mask     = s2_dir_probe;
             s2_dec.prb_op       = s2_dir_probe_op;
             s2_dec.prb_alloc    = !s2_prb_own_q;
@@ -1043,8 +1073,18 @@ module dz_pipe_l2_main #(
           if (s2_op_q.snoop_rule && !s2_op_q.poison && (s2_snp_state_dirty != DZ_STATE_I)) begin
             s2_dec.tag_state = s2_snp_state_dirty;
           end
+          if (s2_op_q.snoop_rule && !s2_op_q.poison && (s2_snp_state_dirty == DZ_STATE_I)) begin
+            s2_dec.tag_state = DZ_STATE_I;
+            s2_dec.tag_dir   = '0;
+          end
           s2_dec.data_wr = 1'b1;
           s2_dec.data_way = s2_hit_way;
+        end else if (s2_hit && s2_op_q.snoop_rule) begin
+          // No L1 data: the snoop's change of the L2 copy, left to this merge
+          s2_dec.tag_wr    = 1'b1;
+          s2_dec.tag_way   = s2_hit_way;
+          s2_dec.tag_state = s2_snp_state;
+          s2_dec.tag_dir   = (s2_snp_state == DZ_STATE_I) ? '0 : s2_hit_dir;
         end
       end
 
@@ -1296,6 +1336,8 @@ module dz_pipe_l2_main #(
   logic        [         3:0] s4_snoop_q;
   logic        [   Ports-1:0] s4_prb_mask_q;
   logic        [         4:0] s4_cr_dirty_q;
+  logic        [         4:0] s4_cr_poison_q;
+  logic                       s4_always_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -1314,6 +1356,8 @@ module dz_pipe_l2_main #(
       s4_snoop_q        <= '0;
       s4_prb_mask_q     <= '0;
       s4_cr_dirty_q     <= '0;
+      s4_cr_poison_q    <= '0;
+      s4_always_q       <= 1'b0;
     end else begin
       s4_gnt_q.grant     <= s3_valid_q && s3_dec_q.grant;
       s4_gnt_q.src       <= s3_op_q.src;
@@ -1330,6 +1374,8 @@ module dz_pipe_l2_main #(
       s4_snoop_q         <= s3_op_q.snoop;
       s4_prb_mask_q      <= s3_dec_q.prb_mask;
       s4_cr_dirty_q      <= s3_dec_q.snp_cr_dirty;
+      s4_cr_poison_q     <= s3_dec_q.snp_cr_poison;
+      s4_always_q        <= s3_dec_q.snp_always;
       s4_slot_q          <= SlotBits'(s3_op_q.idx);
       s4_retry_q         <= s3_dec_q.retry;
       s4_cr_q            <= s3_dec_q.snp_cr;
@@ -1361,6 +1407,7 @@ module dz_pipe_l2_main #(
   assign prb_close_mask_o   = s4_prb_mask_q;
   assign prb_close_silent_o = s4_close_q;
   assign prb_close_merge_o  = s4_merge_q;
+  assign prb_close_always_o = s4_always_q;
   assign prb_close_snoop_o  = s4_snoop_q;
   assign prb_close_data_o   = data_rd_data_i;
   assign prb_close_poison_o = s4_poison && s4_cr_q[CrDataTransfer];
@@ -1375,11 +1422,8 @@ module dz_pipe_l2_main #(
       s4_rsp_cr[CrError] = 1'b1;
     end
     if (s4_wait_q && prb_close_has_data_i) begin
-      s4_rsp_cr   = s4_cr_dirty_q;
+      s4_rsp_cr   = prb_close_poison_i ? s4_cr_poison_q : s4_cr_dirty_q;
       s4_rsp_data = prb_close_data_i;
-      if (s4_cr_dirty_q[CrDataTransfer] && prb_close_poison_i) begin
-        s4_rsp_cr[CrError] = 1'b1;
-      end
     end
   end
 
@@ -1402,6 +1446,7 @@ module dz_pipe_l2_main #(
       .wait_slot_i    (s4_slot_q),
       .wait_cr_clean_i(s4_cr_q),
       .wait_cr_dirty_i(s4_cr_dirty_q),
+      .wait_cr_poison_i(s4_cr_poison_q),
       .park_valid_i   (s3_valid_q && (s3_op_q.kind == OP_SNOOP) && s3_dec_q.snp_park),
       .park_slot_i    (SlotBits'(s3_op_q.idx)),
       .park_any_i     (s3_dec_q.snp_park_any),

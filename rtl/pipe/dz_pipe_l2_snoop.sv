@@ -20,6 +20,7 @@ module dz_pipe_l2_snoop #(
     input logic [SlotBits-1:0] wait_slot_i,
     input logic [4:0] wait_cr_clean_i,  // answer when no L1 sends data
     input logic [4:0] wait_cr_dirty_i,  // answer with L1 dirty data
+    input logic [4:0] wait_cr_poison_i,  // answer with poisoned L1 data
     // Stage-3 snoop parked until a probe job ends, or until the probe table has room
     input logic park_valid_i,
     input logic [SlotBits-1:0] park_slot_i,
@@ -50,6 +51,7 @@ module dz_pipe_l2_snoop #(
   logic [Slots-1:0] wait_q;
   logic [4:0] cr_clean_q[Slots];
   logic [4:0] cr_dirty_q[Slots];
+  logic [4:0] cr_poison_q[Slots];
 
   // PARKED SNOOPS
   logic [Slots-1:0] park_q;
@@ -86,9 +88,13 @@ module dz_pipe_l2_snoop #(
   assign retry_send = woken_any && !s4_valid_i && !pd_answer_i;
 
   always_comb begin
-    pd_cr = pd_has_data_i ? cr_dirty_q[pd_owner_i] : cr_clean_q[pd_owner_i];
-    if (pd_poison_i && pd_cr[CrDataTransfer]) begin
-      pd_cr[CrError] = 1'b1;
+    if (pd_has_data_i) begin
+      pd_cr = pd_poison_i ? cr_poison_q[pd_owner_i] : cr_dirty_q[pd_owner_i];
+    end else begin
+      pd_cr = cr_clean_q[pd_owner_i];
+      if (pd_poison_i && pd_cr[CrDataTransfer]) begin
+        pd_cr[CrError] = 1'b1;
+      end
     end
   end
 
@@ -131,6 +137,7 @@ module dz_pipe_l2_snoop #(
     if (wait_valid_i) begin
       cr_clean_q[wait_slot_i] <= wait_cr_clean_i;
       cr_dirty_q[wait_slot_i] <= wait_cr_dirty_i;
+      cr_poison_q[wait_slot_i] <= wait_cr_poison_i;
     end
   end
 

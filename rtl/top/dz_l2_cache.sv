@@ -806,6 +806,7 @@ module dz_l2_cache #(
   logic                 pd_early;
   logic                 pd_silent;
   logic                 pd_merge;
+  logic                 pd_always;
   logic [3:0]           pd_snoop;
   logic                 pt_snoop;
   logic [1:0]           pt_busy_valid;
@@ -821,6 +822,7 @@ module dz_l2_cache #(
   logic [Ports-1:0]     pc_mask;
   logic                 pc_silent;
   logic                 pc_merge;
+  logic                 pc_always;
   logic [3:0]           pc_snoop;
   logic [LineBits-1:0]  pc_data;
   logic                 pc_poison;
@@ -896,6 +898,7 @@ module dz_l2_cache #(
       .close_answer_i (1'b1),
       .close_silent_i (pc_silent),
       .close_merge_i  (pc_merge),
+      .close_always_i (pc_always),
       .close_snoop_i  (pc_snoop),
       .close_data_i   (pc_data),
       .close_poison_i (pc_poison),
@@ -935,6 +938,7 @@ module dz_l2_cache #(
       .done_early_o   (pd_early),
       .done_silent_o  (pd_silent),
       .done_merge_o   (pd_merge),
+      .done_always_o  (pd_always),
       .done_snoop_o   (pd_snoop),
       .done_line_o    (pd_line),
       .done_has_data_o(pd_has_data),
@@ -1029,6 +1033,7 @@ module dz_l2_cache #(
       .pd_early_i         (pd_early),
       .pd_silent_i        (pd_silent),
       .pd_merge_i         (pd_merge),
+      .pd_always_i        (pd_always),
       .pd_snoop_i         (pd_snoop),
       .pd_wake_o          (pd_wake),
       .pd_wake_idx_o      (pd_wake_idx),
@@ -1084,6 +1089,7 @@ module dz_l2_cache #(
       .prb_close_mask_o   (pc_mask),
       .prb_close_silent_o (pc_silent),
       .prb_close_merge_o  (pc_merge),
+      .prb_close_always_o (pc_always),
       .prb_close_snoop_o  (pc_snoop),
       .prb_close_data_o   (pc_data),
       .prb_close_poison_o (pc_poison),

@@ -28,7 +28,7 @@ Failing tests
    * - ``l2tb_s6_poison_b1``
      - snoops to a line that an L1 answered with poison do not follow the snoop table's poisoned row: a ReadShared is answered W S E D and the line kept, where the table gives I with W P E D, and a CleanInvalid is answered W P E D and the line given up, where the table keeps it poisoned with W E. After that CleanInvalid, memory still holds the old data and a later GetShared from the other L1 is granted it without an error
    * - ``l2tb_rand_b5_s501``, ``l2tb_rand_b5_s502``, ``l2tb_rand_b5_s503``, ``l2tb_rand_reset_b5_s504``, ``l2tb_rand_b3_s301``, ``l2tb_rand_b3_s302``, ``l2tb_rand_reset_b3_s303``
-     - not yet run on the current RTL, whose early probes landed just before; the builds at 5 and 3 are being measured
+     - the testbench builds at 5 (four L2s) and 3 (three L2s) did not finish within the 12-minute build budget on the shared machine (load average about 38 on 8 cores, the two built side by side at ``-j 2``, C++ at ``-O0``), and a second attempt with a 30-minute budget had not finished 20 minutes in. Their tests have not run on the current RTL. The build at 1 took 5.5 to 9 minutes under the same load
    * - ``l2tb_cbo_b1``, ``l2tb_uncached_b1``, ``l2tb_rand_full_b1_s105``, ``l2tb_rand_full_b5_s505``
      - CBO and uncached requests on the inner port are answered with ``DZ_ERR_BUS`` (not built)
    * - ``feat_ecc_ce``, ``feat_ecc_tag``
@@ -55,7 +55,7 @@ Cover points not hit
 
 The cover points of the top-level testbench (``verification.rst``) that no run of a build hit, summed over that build's tests in ``make test``:
 
-- ``snoop_<type>_on_poisoned`` (every snoop type), at every build: no top-level test makes a line poisoned through the ports.
+- ``snoop_<type>_on_poisoned`` (every snoop type), at every build: no run gets a line into the poisoned state (the ECC feature tests that try fail first, see above).
 - ``snoop_vs_read_before_rack``, at every build: our interconnect never snoops a line between the first R beat and the RACK of a read of it, as the specification requires of it. The cache's behaviour in that case is not tested.
 - ``snoop_ReadOnce_on_UC``, ``snoop_ReadClean_on_UC``, ``snoop_ReadNotSharedDirty_on_UC``, ``snoop_ReadShared_on_UC``, ``snoop_MakeInvalid_on_UC``, ``snoop_MakeInvalid_on_SC`` and ``snoop_CleanInvalid_on_SC``, at every build: these snoops get the same CR from UC as from UD, or from SC as from I, and the monitor never knows that a line is UC rather than UD (a store may have dirtied it) or SC rather than I (clean lines are dropped silently), so a CR never singles out these states. ``top_snoop_matrix`` sets up each state and checks each answer directly.
 - ``eviction_writes_all_busy`` at build 0: the four eviction entries were never all open on ACE at once.
@@ -66,18 +66,20 @@ Not built or not measured
 =========================
 
 - L2: CBOs and NC accesses on the inner port are answered with ``DZ_ERR_BUS`` and have no effect. The whole-cache flush, scrubbing, the write-back of corrected words, the invalidation of a clean line with an uncorrectable error and logging of data and tag errors (only bus errors are logged) are not built in the L2. The stride prefetcher and its APB controls are not connected in the L2. Snoops that wait for the B of an eviction entry, and acquires that wait for a Put still in flight, are retried rather than woken. The snoop CR latency of 8 cycles is measured only at the default build, with L1 answers whose last transfer comes 2 cycles after the probe (``l2_smoke_b1``). At build 5 a four-beat answer with data takes longer than the assumed 3 cycles, and CR comes 9 cycles after AC.
+- L2 snoops with a poisoned L1 answer: the CR is the dirty-line row with Error added, so a CleanInvalid or CleanShared passes the poisoned data with PassDirty and a CleanInvalid invalidates the L2 line. The interconnect drops poisoned data, so a later read of the line returns memory's stale copy as good data (found by the L2 testbench, ``s6`` seed 26). The specification's poisoned-line row (for CleanInvalid: the line stays poisoned, CR W E) should be used instead.
 - L2 snoops: a poisoned probe answer is tested only for ReadUnique (``l2_smoke_*``, Error and PassDirty on CR, memory not written). No test makes an L2 line uncorrectable under a snoop, and no test sends a poisoned answer to a snoop that keeps the line, so those outcomes are checked only by reading. No test fills the probe table so that a snoop waits for room. A snoop that meets an acquire's or a victim's probe job of its line waits for it, which the random snoop tests reach, but no test counts how often.
 - L2 acquires: no test makes every way of a set poisoned, so the ``DZ_ERR_ECC`` answer for that set is checked only by reading. The acquire queue's wake-ups are checked by the unit tests ``l2_replay_*`` only, because the L2 tests keep one acquire per L1 in flight and never run out of MSHRs or ways.
 - L1: the scrubber, the prefetcher and the repair of an uncorrectable tag from the other copy are built as units but not connected as main-pipe sources. Corrected words are not written back. A clean line with an uncorrectable error is not invalidated. A store-merge entry that covers the whole line is drained by ReadUnique or CleanUnique and a read-modify-write, not by MakeUnique as the specification's table of issued transactions states (only CBO_ZERO uses MakeUnique).
 - L1 core port: an LR waits for every CBO and fence taken before it, not only for a CBO_ZERO of its line, and a load taken in the same cycle as an AMO or SC waits for the whole atomic. Both cost cycles only; neither is measured.
 - L1 eviction: an eviction entry does not raise AWVALID while any snoop to its line is in the snoop queue, dispatched or not, or waits for its CR handshake. Under a stream of snoops to one line this delays the write without a stated bound. No test measures it.
 - L1 wake-ups: the atomics unit, the maintenance engine and the replay queue take an MSHR or eviction completion of the last three cycles as the completion they were told to wait for. When the index was freed and reused within those cycles, the waiter retries once too early and then waits again. The maintenance engine excludes an eviction entry that its own CBO allocated, because there a wrong wake-up answered the CBO before its write.
-- The replay queue issues lowest entry first, so a ready request can be passed over without bound while lower entries keep reissuing (found by the formal replay proof's cover). The specification gives no bound.
 - Second review S2 in the L2 top: the probe table's reprobe of a grant made after an early probe is unit-tested, and ``l2tb_s2_grant_after_probe_b1`` sends invalidating snoops 0 to 15 cycles after an L1's request of a line the L2 holds, but no test checks from the ports that a grant fell between the early probe and the snoop's decision. The probe table's unit test runs the early-probe mode without the stage-4 answer, which only the L2 tests reach.
 - Second review S3: a fill answered with PassDirty and an error installs the line poisoned (``top_s3_error_fill_dirty``, unit test ``mshr_*``), but a flush or clean of a poisoned line is not tested, because no test can make a line poisoned through the ports.
 - ECC at the top level: errors are injected by a testbench backdoor into the behavioral SRAM models (see the verification notes). The random ECC tests cannot tell which injected flips a hit consumed, so they check that no error is returned as good data and count the reports per set, not per flip.
-- Timing: after synthesis the L1 default build meets 2.5 ns by only 38 ps at the slow corner, without wires, on the path from the main tag RAM through the stage-2 decision into the bank write-queue drain (``make synth``, ``doc/timing.rst``). That path is expected to fail after placement and should be pipelined in the RTL.
-- Layout: ``make pnr`` has not been run to completion for any block. The L1 default is about 263,000 cells, past the 40,000 at which units are laid out one by one. The MSHR file was routed with no router DRC violations, but its post-route timing was not reported. Units that take type parameters need build wrappers before the flow can take them, and the data array (about 91,000 cells) and store-merge buffer (about 43,000) must be split first.
+- Timing: the last measured L1 synthesis (``make synth`` on 24c61bd) fails 2.5 ns by 183 ps at the slow corner, without wires, with 290 failing endpoints, from the main tag RAM through the stage-2 decision into the bank write-queue lookup registers (``doc/timing.rst``). a58ef89 takes the lookup off that path and is proven equivalent in function, but its synthesis has not finished, so its slack is not measured. The drain is now held on the banks that the stage-2 operation may read, decided from registered state, so it no longer waits for the compare, but ``make synth`` has not been re-run on that change. The data macro chip enable and address still follow the compare.
+- Area: the snoop unit keeps one line of CD data per AC slot. With three line buffers, taken at dispatch, it is about 14,000 cells smaller, but ``top_rand_c2`` (seed 102) then fails with an SC that succeeds without its reservation. The cause is not diagnosed.
+- Synthesis: the L2 default build does not synthesize. Yosys stops because the request array of the L2 replay queue (36 by 322 bits) is left to inference instead of sitting behind an SRAM wrapper.
+- Layout: ``make pnr`` has not been run to completion for any block. The L1 default is about 263,000 cells, past the 40,000 at which units are laid out one by one. The MSHR file was routed with no router DRC violations, but its post-route timing was not reported. Units that take type parameters need build wrappers before the flow can take them, and the data array (about 61,000 cells) and store-merge buffer (about 43,000) must be split first.
 - ``dz_pipe_l2_main.sv`` is over 1,000 lines and must be split to meet the house limit of about 600 lines of logic.
 - Coverage has not been measured, and mutant row 10 (replay queue) survives its unit test, so it is held out of CI (``doc/mutants.rst``).
 - The L2 rumur model has one line, so the design-review case R7 (releases stuck behind acquires of other lines) is not model-checked, and it has no errors, reset, CBOs or uncached accesses (``doc/protocol_model.rst``).

@@ -239,13 +239,15 @@ module dz_amo_unit #(
           end
         end
 
-        // A release atomic reports an earlier failed store as a fence does
+        // A release atomic reports an earlier failed store as a fence does, and like every
+        // atomic answered with an error it is not performed
         StOrder: begin
-          if (smb_empty_i && (stores_done_i || !rl_q)) begin
+          if (store_error_take_o) begin
+            err_q     <= DZ_ERR_BUS;
+            sc_fail_q <= 1'b1;
+            state_q   <= StRespond;
+          end else if (smb_empty_i && (stores_done_i || !rl_q)) begin
             state_q <= (kind_q == DZ_AT_SC) ? StWrite : StRead;
-            if (rl_q && store_error_i) begin
-              err_q <= DZ_ERR_BUS;
-            end
           end
         end
 
@@ -382,7 +384,7 @@ module dz_amo_unit #(
       if (window_held_i) begin
         snoop_waiting_q <= 1'b1;
       end
-      if (resv_clear_i || byp_resv_clear_i) begin
+      if (resv_clear_i || byp_resv_clear_i || (store_error_take_o && (kind_q == DZ_AT_SC))) begin
         resv_valid_q    <= 1'b0;
         window_q        <= '0;
         snoop_waiting_q <= 1'b0;

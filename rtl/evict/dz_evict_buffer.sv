@@ -33,6 +33,7 @@ module dz_evict_buffer #(
     output logic lk_committed_o,
     output logic [Entries-1:0] ent_valid_o,
     output logic [Entries-1:0][LineAddrBits-1:0] ent_line_o,
+    output logic [Entries-1:0] ent_keep_o,  // WriteClean: the line stays in the array
     // Snoop update (main-pipe stage 3)
     input logic snp_valid_i,
     input logic [IdxBits-1:0] snp_idx_i,
@@ -391,6 +392,7 @@ module dz_evict_buffer #(
   assign lk_committed_o = committed_q[lk_idx_o];
   assign ent_valid_o    = live;
   assign ent_line_o     = line_q;
+  assign ent_keep_o     = live & keep_q;
   assign snp_data_o     = data_q[snp_idx_i];
   assign snp_poison_o   = poison_q[snp_idx_i];
 

@@ -96,6 +96,8 @@ module dz_pipe_main #(
     output logic resv_clear_o,
     input logic lock_valid_i,  // atomic between its halves
     input logic [LineAddr-1:0] lock_line_i,
+    input logic [Cfg.evict_entries-1:0] ev_keep_i,  // WriteClean entries
+    input logic [Cfg.evict_entries-1:0][LineAddr-1:0] ev_line_i,
     input logic window_valid_i,  // LR window
     input logic [LineAddr-1:0] window_line_i,
     output logic window_held_o,
@@ -404,6 +406,8 @@ module dz_pipe_main #(
       .resv_line_i        (resv_line_i),
       .lock_valid_i       (lock_valid_i),
       .lock_line_i        (lock_line_i),
+      .ev_keep_i          (ev_keep_i),
+      .ev_line_i          (ev_line_i),
       .window_valid_i     (window_valid_i),
       .window_line_i      (window_line_i),
       .mshr_lk_line_o     (mshr_lk_line_o),

@@ -75,6 +75,8 @@ module dz_pipe_main_decide #(
     input logic [LineAddr-1:0] resv_line_i,
     input logic lock_valid_i,
     input logic [LineAddr-1:0] lock_line_i,
+    input logic [EvictEntries-1:0] ev_keep_i,  // WriteClean entries
+    input logic [EvictEntries-1:0][LineAddr-1:0] ev_line_i,
     input logic window_valid_i,
     input logic [LineAddr-1:0] window_line_i,
     // MSHR file
@@ -251,15 +253,23 @@ module dz_pipe_main_decide #(
   logic      [TreeBits-1:0] s2_plru_next;
   logic      [ WayBits-1:0] s2_touch_way;
 
-  // A line with a CMO broadcast open is no victim, so its eviction never overlaps the broadcast
+  // A line with a CMO broadcast open is no victim, so its eviction never overlaps the broadcast.
+  // Nor is a line under a WriteClean, which keeps its copy in the array until the B.
   logic [Ways-1:0] s2_cmo_way;
+  logic [Ways-1:0] s2_keep_way;
 
   for (genvar way = 0; way < Ways; way++) begin : gen_avail
+    logic [EvictEntries-1:0] keep_match;
+    for (genvar entry = 0; entry < EvictEntries; entry++) begin : gen_keep
+      assign keep_match[entry] = ev_keep_i[entry] && ({s2_tags[way], s2_set} == ev_line_i[entry]);
+    end
+    assign s2_keep_way[way] = (s2_states[way] != DZ_STATE_I) && (|keep_match);
     assign s2_cmo_way[way] = cmo_busy_i && (s2_states[way] != DZ_STATE_I) &&
                              ({s2_tags[way], s2_set} == cmo_line_i);
     assign s2_avail[way] = !s2_rsv_q[way] && (s2_states[way] != DZ_STATE_PD) && !s2_ue[way] &&
                            !(lock_valid_i && (s2_states[way] != DZ_STATE_I) &&
-                             ({s2_tags[way], s2_set} == lock_line_i)) && !s2_cmo_way[way];
+                             ({s2_tags[way], s2_set} == lock_line_i)) && !s2_cmo_way[way] &&
+                           !s2_keep_way[way];
     assign s2_invalid[way] = s2_avail[way] && (s2_states[way] == DZ_STATE_I);
   end
 

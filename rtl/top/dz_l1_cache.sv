@@ -579,6 +579,8 @@ module dz_l1_cache #(
   dz_state_e                                                           ev_lk_state;
   logic                                                                ev_lk_committed;
   logic                        [  Cfg.evict_entries-1:0]               ev_valid;
+  logic                        [  Cfg.evict_entries-1:0][LineAddr-1:0] ev_line;
+  logic                        [  Cfg.evict_entries-1:0]               ev_keep;
   logic                                                                ev_snp_valid;
   logic                        [          EvictBits-1:0]               ev_snp_idx;
   dz_evict_pkg::dz_evict_snp_e                                         ev_snp_cmd;
@@ -643,7 +645,8 @@ module dz_l1_cache #(
       .lk_state_o        (ev_lk_state),
       .lk_committed_o    (ev_lk_committed),
       .ent_valid_o       (ev_valid),
-      .ent_line_o        (),
+      .ent_line_o        (ev_line),
+      .ent_keep_o        (ev_keep),
       .snp_valid_i       (ev_snp_valid),
       .snp_idx_i         (ev_snp_idx),
       .snp_cmd_i         (ev_snp_cmd),
@@ -1411,6 +1414,8 @@ module dz_l1_cache #(
       .resv_clear_o       (resv_clear),
       .lock_valid_i       (lock_valid),
       .lock_line_i        (lock_line),
+      .ev_keep_i          (ev_keep),
+      .ev_line_i          (ev_line),
       .window_valid_i     (window_valid),
       .window_line_i      (window_line),
       .window_held_o      (window_held),

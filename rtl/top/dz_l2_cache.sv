@@ -454,6 +454,7 @@ module dz_l2_cache #(
       .lk_committed_o    (ev_lk_committed),
       .ent_valid_o       (ev_valid),
       .ent_line_o        (),
+      .ent_keep_o        (),
       .snp_valid_i       (ev_snp_valid),
       .snp_idx_i         (ev_snp_idx),
       .snp_cmd_i         (ev_snp_cmd),

@@ -101,6 +101,7 @@ module dz_evict_buffer_formal #(
       .lk_committed_o    (lk_committed),
       .ent_valid_o       (ent_valid),
       .ent_line_o        (ent_line),
+      .ent_keep_o        (),
       .snp_valid_i       (snp_valid_i),
       .snp_idx_i         (snp_idx),
       .snp_cmd_i         (snp_cmd_i),

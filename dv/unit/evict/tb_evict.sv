@@ -50,6 +50,7 @@ module tb_evict #(
   logic lk_committed;
   logic [Entries-1:0] ent_valid;
   logic [Entries-1:0][LineAddrBits-1:0] ent_line;
+  logic [Entries-1:0] ent_keep;
   logic snp_valid;
   logic [IdxBits-1:0] snp_idx;
   dz_evict_snp_e snp_cmd;
@@ -102,6 +103,7 @@ module tb_evict #(
       .lk_committed_o    (lk_committed),
       .ent_valid_o       (ent_valid),
       .ent_line_o        (ent_line),
+      .ent_keep_o        (ent_keep),
       .snp_valid_i       (snp_valid),
       .snp_idx_i         (snp_idx),
       .snp_cmd_i         (snp_cmd),
@@ -481,6 +483,9 @@ module tb_evict #(
       if (ent_valid[i] != m_live[i])
         fail($sformatf("entry %0d valid %0d, model %0d", i, ent_valid[i], m_live[i]));
       if (m_live[i] && ent_line[i] != m_line[i]) fail($sformatf("entry %0d line", i));
+      if (ent_keep[i] != (m_live[i] && m_keep[i]))
+        fail($sformatf("entry %0d WriteClean flag %0d, model %0d", i, ent_keep[i],
+                       m_live[i] && m_keep[i]));
     end
 
     // AW: the first cycle of a request commits the entry

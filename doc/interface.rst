@@ -497,6 +497,8 @@ Where snoops meet local requests
    * - a live LR reservation inside its window
      - the snoop waits until the window ends (see Atomics)
 
+A WriteBack, WriteClean or Evict of a line is not issued on AW while a snoop of that line is waiting for its CR handshake. The CR of a snoop answered from the line, or from its eviction entry, therefore reaches the interconnect before the write.
+
 A snoop never waits for data of this cache's own outstanding reads, so no cycle of waits forms through the interconnect.
 
 Requirements on the interconnect
@@ -610,7 +612,7 @@ The snoop decides in main-pipe stage 2 from the tag, state and directory bits. I
 
 - If an L1 answers with data, the CR is the snoop table's entry for the line made dirty (UC read as UD, SC as SD), and CD carries the L1's data. A non-invalidating snoop leaves that data in the L2 line, in the state the table gives for the dirty line (for example SD after ReadShared and UC after CleanShared, where the data left with PassDirty).
 - If no L1 sends data, the CR and CD come from the L2 copy.
-- Error is set when the transferred data is poisoned: an uncorrectable ECC error in the L2 copy, or ``poison`` on the L1's answer. A line that stays in the L2 after a poisoned answer is held poisoned dirty.
+- Error is set when the transferred data is poisoned: an uncorrectable ECC error in the L2 copy, or ``poison`` on the L1's answer. A poisoned answer makes the CR the snoop table's row for a poisoned dirty line, and the line stays in the L2 poisoned wherever that row keeps it (a CleanInvalid too). A ReadShared, whose probe leaves the L1 a Shared copy, is then answered as a ReadClean (W S E D) and the L2 keeps the line.
 
 CR is therefore never sent before every byte it transfers has passed its ECC check and no L1 keeps a copy that the snoop removes.
 
@@ -638,6 +640,8 @@ Ordering where requests meet
      - merged into the line's MSHR. A load waits for the fill, and a store waits in the store-merge buffer
    * - Misses when every MSHR is busy
      - they wait in the replay queue (in the L2, acquires in the acquire queue). A freed MSHR wakes one waiter, and a woken request that does not allocate passes the wake-up on, so no waiter is left asleep while an MSHR is free
+   * - Requests in the L1 replay queue ready to issue to the same pipe
+     - issued round robin. A ready request is issued after at most ``replay_entries`` - 1 issues of other requests to that pipe, and it stays offered until the pipe takes it. A request waiting for a free MSHR is woken after at most ``replay_entries`` - 1 wake-ups of other such requests
    * - Miss when every way of its set is reserved or poisoned
      - waits for a reservation to end. When every way is poisoned it is answered with ``DZ_ERR_ECC`` (in the L2, a grant with the error and the full beat count, or an acknowledge for Zero). An L2 way also counts as taken while a probe job of its line is open, and an acquire whose victim is dirty waits for room in the eviction buffer
    * - Miss to a line in the eviction buffer

@@ -96,6 +96,8 @@ module dz_pipe_main #(
     output logic resv_clear_o,
     input logic lock_valid_i,  // atomic between its halves
     input logic [LineAddr-1:0] lock_line_i,
+    input logic [Cfg.evict_entries-1:0] ev_keep_i,  // WriteClean entries
+    input logic [Cfg.evict_entries-1:0][LineAddr-1:0] ev_line_i,
     input logic window_valid_i,  // LR window
     input logic [LineAddr-1:0] window_line_i,
     output logic window_held_o,
@@ -139,6 +141,7 @@ module dz_pipe_main #(
     output logic [SetBits-1:0] data_rd_set_o,
     output logic [WayBits-1:0] data_rd_way_o,
     output logic [Banks-1:0] data_rd_bank_mask_o,
+    output logic [Banks-1:0] data_rd_claim_o,  // banks the stage-2 operation may read
     input logic [Banks-1:0][WordBits-1:0] data_rd_data_i,
     input logic [Banks-1:0][EccWords-1:0] data_rd_poison_i,
     output logic data_wr_valid_o,
@@ -394,6 +397,7 @@ module dz_pipe_main #(
       .data_rd_set_o      (data_rd_set_o),
       .data_rd_way_o      (data_rd_way_o),
       .data_rd_bank_mask_o(data_rd_bank_mask_o),
+      .data_rd_claim_o    (data_rd_claim_o),
       .smb_lk_line_o      (smb_lk_line_o),
       .rq_lk_line_o       (rq_lk_line_o),
       .rq_lk_hit_i        (rq_lk_hit_i),
@@ -404,6 +408,8 @@ module dz_pipe_main #(
       .resv_line_i        (resv_line_i),
       .lock_valid_i       (lock_valid_i),
       .lock_line_i        (lock_line_i),
+      .ev_keep_i          (ev_keep_i),
+      .ev_line_i          (ev_line_i),
       .window_valid_i     (window_valid_i),
       .window_line_i      (window_line_i),
       .mshr_lk_line_o     (mshr_lk_line_o),

@@ -392,6 +392,7 @@ module dz_l1_cache #(
   logic [ SetBits-1:0]               mp_rd_set;
   logic [ WayBits-1:0]               mp_rd_way;
   logic [   Banks-1:0]               mp_rd_banks;
+  logic [   Banks-1:0]               mp_rd_claim;
   logic [   Banks-1:0][WordBits-1:0] mp_rd_data;
   logic [   Banks-1:0][EccWords-1:0] mp_rd_poison;
   logic                              mp_wr_valid;
@@ -427,6 +428,7 @@ module dz_l1_cache #(
       .mp_rd_set_i      (mp_rd_set),
       .mp_rd_way_i      (mp_rd_way),
       .mp_rd_bank_mask_i(mp_rd_banks),
+      .mp_rd_claim_i    (mp_rd_claim),
       .mp_rd_data_o     (mp_rd_data),
       .mp_rd_ce_o       (),
       .mp_rd_ue_o       (),
@@ -578,6 +580,8 @@ module dz_l1_cache #(
   dz_state_e                                                           ev_lk_state;
   logic                                                                ev_lk_committed;
   logic                        [  Cfg.evict_entries-1:0]               ev_valid;
+  logic                        [  Cfg.evict_entries-1:0][LineAddr-1:0] ev_line;
+  logic                        [  Cfg.evict_entries-1:0]               ev_keep;
   logic                                                                ev_snp_valid;
   logic                        [          EvictBits-1:0]               ev_snp_idx;
   dz_evict_pkg::dz_evict_snp_e                                         ev_snp_cmd;
@@ -642,7 +646,8 @@ module dz_l1_cache #(
       .lk_state_o        (ev_lk_state),
       .lk_committed_o    (ev_lk_committed),
       .ent_valid_o       (ev_valid),
-      .ent_line_o        (),
+      .ent_line_o        (ev_line),
+      .ent_keep_o        (ev_keep),
       .snp_valid_i       (ev_snp_valid),
       .snp_idx_i         (ev_snp_idx),
       .snp_cmd_i         (ev_snp_cmd),
@@ -1410,6 +1415,8 @@ module dz_l1_cache #(
       .resv_clear_o       (resv_clear),
       .lock_valid_i       (lock_valid),
       .lock_line_i        (lock_line),
+      .ev_keep_i          (ev_keep),
+      .ev_line_i          (ev_line),
       .window_valid_i     (window_valid),
       .window_line_i      (window_line),
       .window_held_o      (window_held),
@@ -1448,6 +1455,7 @@ module dz_l1_cache #(
       .data_rd_set_o      (mp_rd_set),
       .data_rd_way_o      (mp_rd_way),
       .data_rd_bank_mask_o(mp_rd_banks),
+      .data_rd_claim_o    (mp_rd_claim),
       .data_rd_data_i     (mp_rd_data),
       .data_rd_poison_i   (mp_rd_poison),
       .data_wr_valid_o    (mp_wr_valid),

@@ -22,6 +22,7 @@ rtl/tag/dz_tag_plru.sv
 rtl/tag/dz_tag_plru_tree.sv
 rtl/data/dz_data_bank_queue.sv
 rtl/data/dz_data_array.sv
+rtl/data/dz_data_scrub.sv
 rtl/mshr/dz_mshr_fill.sv
 rtl/mshr/dz_mshr_file.sv
 rtl/evict/dz_evict_buffer.sv

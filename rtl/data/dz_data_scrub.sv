@@ -17,13 +17,18 @@ module dz_data_scrub #(
     input  logic [ RepairPorts-1:0]              repair_valid_i,
     input  logic [ RepairPorts-1:0][IdxBits-1:0] repair_set_i,
     input  logic [ RepairPorts-1:0][WayBits-1:0] repair_way_i,
+    input  logic [ RepairPorts-1:0][        2:0] repair_source_i, // error log source of the finder
     // Request to the main pipe
     output logic                                 req_valid_o,
     input  logic                                 req_ready_i,
     output logic [     IdxBits-1:0]              req_set_o,
     output logic [     WayBits-1:0]              req_way_o,
-    output logic                                 req_demand_o     // a repair, not the timed walk
+    output logic                                 req_demand_o,    // a repair, not the timed walk
+    output logic [             2:0]              req_source_o
 );
+
+  // Error log source of the timed walk
+  localparam logic [2:0] SourceScrub = 3'd3;
 
   localparam int unsigned PtrBits = (RepairDepth > 1) ? $clog2(RepairDepth) : 1;
   localparam int unsigned CountBits = $clog2(RepairDepth + 1);
@@ -82,6 +87,7 @@ module dz_data_scrub #(
   logic [RepairDepth-1:0]              entry_valid_q;
   logic [RepairDepth-1:0][IdxBits-1:0] entry_set_q;
   logic [RepairDepth-1:0][WayBits-1:0] entry_way_q;
+  logic [RepairDepth-1:0][        2:0] entry_source_q;
   logic [    PtrBits-1:0]              head_q;
   logic [    PtrBits-1:0]              tail_q;
   logic [  CountBits-1:0]              count_q;
@@ -116,6 +122,7 @@ module dz_data_scrub #(
       entry_valid_q <= '0;
       entry_set_q   <= '0;
       entry_way_q   <= '0;
+      entry_source_q <= '0;
       head_q        <= '0;
       tail_q        <= '0;
       count_q       <= '0;
@@ -134,6 +141,7 @@ module dz_data_scrub #(
           entry_valid_q[tail] <= 1'b1;
           entry_set_q[tail]   <= repair_set_i[port];
           entry_way_q[tail]   <= repair_way_i[port];
+          entry_source_q[tail] <= repair_source_i[port];
           tail = next_ptr(tail);
           used = used + 1'b1;
         end
@@ -165,12 +173,13 @@ module dz_data_scrub #(
   assign req_set_o    = select_demand ? entry_set_q[head_q] : set_q;
   assign req_way_o    = select_demand ? entry_way_q[head_q] : way_q;
   assign req_demand_o = select_demand;
+  assign req_source_o = select_demand ? entry_source_q[head_q] : SourceScrub;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    req_valid_o && !req_ready_i |=> req_valid_o && $stable(
-      {req_set_o, req_way_o, req_demand_o}
+      {req_set_o, req_way_o, req_demand_o, req_source_o}
   ))
   else $error("dz_data_scrub: request dropped or changed before it was taken");
 

@@ -359,7 +359,7 @@ module dz_maint_engine #(
         end
 
         StFlushDrain: begin
-          if ((flush_wait_q == '0) && evict_empty_i) begin
+          if (flush_wait_q == '0) begin
             state_q <= StIdle;
           end
         end

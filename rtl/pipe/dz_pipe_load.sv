@@ -58,6 +58,7 @@ module dz_pipe_load #(
     input logic [Ways-1:0][TagBits-1:0] tag_rd_tag_i,
     input dz_pkg::dz_state_e [Ways-1:0] tag_rd_state_i,
     input logic [Ways-1:0] tag_rd_ue_i,
+    input logic [Ways-1:0] tag_rd_ce_i,
     input logic [Ways-1:0][WordBits-1:0] data_rd_data_i,
     input logic [Ways-1:0] data_rd_ce_i,
     input logic [Ways-1:0][EccWords-1:0] data_rd_poison_i,
@@ -88,9 +89,12 @@ module dz_pipe_load #(
     output logic [WordBits-1:0] rsp_data_o,
     output dz_pkg::dz_err_e rsp_err_o,
     // Error events
-    output logic ecc_valid_o,
-    output logic ecc_ue_o,
+    output logic ecc_valid_o,  // answered DZ_ERR_ECC: poisoned line or set
     output logic [PaBits-1:0] ecc_addr_o,
+    // Repair of a way whose tag or data had an error
+    output logic repair_valid_o,
+    output logic [SetBits-1:0] repair_set_o,
+    output logic [WayBits-1:0] repair_way_o,
     // Activity, for assertions and fences
     output logic busy_o
 );
@@ -238,7 +242,8 @@ module dz_pipe_load #(
   assign s2_tag_ue = |tag_rd_ue_i;
 
   for (genvar way = 0; way < Ways; way++) begin : gen_compare
-    assign s2_hit_vec[way] = (tag_rd_state_i[way] != DZ_STATE_I) && !tag_rd_ue_i[way] &&
+    assign s2_hit_vec[way] = (tag_rd_state_i[way] != DZ_STATE_I) &&
+                             (tag_rd_state_i[way] != DZ_STATE_PT) && !tag_rd_ue_i[way] &&
                              (tag_rd_tag_i[way] == s2_tag);
   end
 
@@ -298,25 +303,72 @@ module dz_pipe_load #(
     end
   end
 
+  // POISON AND REPAIRS
+  // A hit on a poisoned line answers an error. A miss in a set that holds a way whose tag was lost,
+  // or whose ways are all poisoned, answers an error too. An uncorrectable word of a line that is
+  // not poisoned is not answered: the load replays while the repair invalidates or poisons the
+  // line. An uncorrectable tag sends the load to the main pipe, which reads its own copy.
+  logic [   Ways-1:0] s2_pt_vec;
+  logic [   Ways-1:0] s2_poisoned_vec;
+  logic               s2_poisoned_set;
+  logic               s2_hit_poisoned;
+  logic               s2_data_ue;
+  logic [   Ways-1:0] s2_tag_err;
+  logic [WayBits-1:0] s2_tag_err_way;
+  logic               s2_tag_err_any;
+
+  for (genvar way = 0; way < Ways; way++) begin : gen_poisoned
+    assign s2_pt_vec[way] = !tag_rd_ue_i[way] && (tag_rd_state_i[way] == DZ_STATE_PT);
+    assign s2_poisoned_vec[way] = !tag_rd_ue_i[way] && ((tag_rd_state_i[way] == DZ_STATE_PD) ||
+                                                        (tag_rd_state_i[way] == DZ_STATE_PT));
+    assign s2_tag_err[way] = tag_rd_ue_i[way] || tag_rd_ce_i[way];
+  end
+
+  assign s2_poisoned_set = (s2_pt_vec != '0) || (s2_poisoned_vec == '1);
+  assign s2_hit_poisoned = s2_hit && (tag_rd_state_i[s2_hit_way] == DZ_STATE_PD);
+  assign s2_data_ue      = s2_poison && !s2_hit_poisoned;
+
+  dz_find_first #(
+      .N(Ways)
+  ) u_tag_err_way (
+      .in_i    (s2_tag_err),
+      .onehot_o(),
+      .index_o (s2_tag_err_way),
+      .valid_o (s2_tag_err_any)
+  );
+
+  assign repair_valid_o = s2_valid_q && !s2_load_q.bus_err && s2_gnt_q && !s2_zero_q &&
+                          (s2_tag_err_any || (s2_hit && (s2_poison || s2_way_ce)));
+  assign repair_set_o   = s2_load_q.addr[OffsetBits+:SetBits];
+  assign repair_way_o   = s2_tag_err_any ? s2_tag_err_way : s2_hit_way;
+
   // Outcome
   logic s2_answer;
+  logic s2_answer_ecc;
   logic s2_wait_mshr;
   logic s2_to_main;
 
   always_comb begin
-    s2_answer    = 1'b0;
-    s2_wait_mshr = 1'b0;
-    s2_to_main   = 1'b0;
+    s2_answer     = 1'b0;
+    s2_answer_ecc = 1'b0;
+    s2_wait_mshr  = 1'b0;
+    s2_to_main    = 1'b0;
     if (s2_valid_q) begin
       // A lost bank replays through the load pipe
       if (s2_load_q.bus_err) begin
         s2_answer = 1'b1;
       end else if (!s2_gnt_q || s2_zero_q) begin
         s2_answer = 1'b0;
-      end else if (s2_hit || s2_tag_ue) begin
-        s2_answer = 1'b1;
+      end else if (s2_hit) begin
+        s2_answer     = !s2_data_ue;
+        s2_answer_ecc = s2_hit_poisoned;
+      end else if (s2_tag_ue) begin
+        s2_to_main = 1'b1;
       end else if (s2_mshr_hit_q) begin
         s2_wait_mshr = 1'b1;
+      end else if (s2_poisoned_set) begin
+        s2_answer     = 1'b1;
+        s2_answer_ecc = 1'b1;
       end else begin
         s2_to_main = 1'b1;
       end
@@ -353,7 +405,6 @@ module dz_pipe_load #(
   logic    [WordBits-1:0] s3_data_q;
   dz_err_e                s3_err_q;
   logic                   s3_ecc_valid_q;
-  logic                   s3_ecc_ue_q;
   logic    [  PaBits-1:0] s3_addr_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -363,18 +414,14 @@ module dz_pipe_load #(
       s3_data_q      <= '0;
       s3_err_q       <= DZ_ERR_NONE;
       s3_ecc_valid_q <= 1'b0;
-      s3_ecc_ue_q    <= 1'b0;
       s3_addr_q      <= '0;
     end else begin
       s3_valid_q <= s2_answer;
-      s3_ecc_valid_q <= s2_answer && !s2_load_q.bus_err &&
-                        ((!s2_hit && s2_tag_ue) || s2_poison || (s2_hit && s2_way_ce));
-      s3_ecc_ue_q <= (!s2_hit && s2_tag_ue) || s2_poison;
+      s3_ecc_valid_q <= s2_answer && !s2_load_q.bus_err && s2_answer_ecc;
       if (s2_answer) begin
         s3_tag_q <= s2_load_q.tag;
         s3_data_q <= s2_data;
-        s3_err_q  <= s2_load_q.bus_err ? DZ_ERR_BUS :
-                     ((!s2_hit && s2_tag_ue) || s2_poison) ? DZ_ERR_ECC : DZ_ERR_NONE;
+        s3_err_q  <= s2_load_q.bus_err ? DZ_ERR_BUS : s2_answer_ecc ? DZ_ERR_ECC : DZ_ERR_NONE;
         s3_addr_q <= s2_load_q.addr;
       end
     end
@@ -385,7 +432,6 @@ module dz_pipe_load #(
   assign rsp_data_o  = s3_data_q;
   assign rsp_err_o   = s3_err_q;
   assign ecc_valid_o = s3_ecc_valid_q;
-  assign ecc_ue_o    = s3_ecc_ue_q;
   assign ecc_addr_o  = s3_addr_q;
   assign busy_o      = s1_valid_q || s2_valid_q || s3_valid_q;
 

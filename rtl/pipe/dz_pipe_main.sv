@@ -6,6 +6,9 @@ module dz_pipe_main #(
     localparam int unsigned TreeBits = (1 << WayBits) - 1,
     localparam int unsigned SetBits = dz_pkg::dz_index_bits(Cfg),
     localparam int unsigned TagBits = dz_pkg::dz_tag_bits(Cfg),
+    localparam int unsigned TagSyndromeBits = dz_pkg::dz_tag_word_bits(Cfg) -
+        dz_pkg::dz_tag_entry_bits(Cfg),
+    localparam int unsigned PaBits = Cfg.pa_bits,
     localparam int unsigned LineAddr = dz_pkg::dz_line_addr_bits(Cfg),
     localparam int unsigned LineBits = dz_pkg::dz_line_bits(Cfg),
     localparam int unsigned LineBytes = Cfg.line_bytes,
@@ -122,6 +125,16 @@ module dz_pipe_main #(
     input logic [Ways-1:0][TagBits-1:0] tag_rd_tag_i,
     input dz_pkg::dz_state_e [Ways-1:0] tag_rd_state_i,
     input logic [Ways-1:0] tag_rd_ue_i,
+    input logic [Ways-1:0] tag_rd_ce_i,
+    input logic [Ways-1:0][TagSyndromeBits-1:0] tag_rd_syndrome_i,
+    // Load tag copy, lent to a scrub in its stage 1
+    output logic alt_rd_en_o,
+    output logic [SetBits-1:0] alt_rd_set_o,
+    input logic [Ways-1:0][TagBits-1:0] alt_rd_tag_i,
+    input dz_pkg::dz_state_e [Ways-1:0] alt_rd_state_i,
+    input logic [Ways-1:0] alt_rd_ce_i,
+    input logic [Ways-1:0] alt_rd_ue_i,
+    input logic [Ways-1:0][TagSyndromeBits-1:0] alt_rd_syndrome_i,
     output logic tag_wr_en_o,
     output logic [SetBits-1:0] tag_wr_set_o,
     output logic [Ways-1:0] tag_wr_way_mask_o,
@@ -141,6 +154,8 @@ module dz_pipe_main #(
     output logic [Banks-1:0] data_rd_bank_mask_o,
     input logic [Banks-1:0][WordBits-1:0] data_rd_data_i,
     input logic [Banks-1:0][EccWords-1:0] data_rd_poison_i,
+    input logic [Banks-1:0][EccWords-1:0][7:0] data_rd_syndrome_i,
+    input logic ecc_correct_i,
     output logic data_wr_valid_o,
     output logic [SetBits-1:0] data_wr_set_o,
     output logic [WayBits-1:0] data_wr_way_o,
@@ -202,6 +217,23 @@ module dz_pipe_main #(
     output logic [LineAddr-1:0] rack_line_o,
     output logic [LineAddr-1:0] rack_pend_line_o,
     input logic rack_pend_hit_i,
+    // Repairs and the background scrub
+    input logic scrub_valid_i,
+    output logic scrub_ready_o,
+    input logic [SetBits-1:0] scrub_set_i,
+    input logic [WayBits-1:0] scrub_way_i,
+    input logic scrub_demand_i,
+    input logic [2:0] scrub_source_i,
+    output logic repair_valid_o,
+    output logic [SetBits-1:0] repair_set_o,
+    output logic [WayBits-1:0] repair_way_o,
+    output logic [2:0] repair_source_o,
+    // Error events
+    output logic [1:0] err_valid_o,
+    output logic [1:0][2:0] err_class_o,
+    output logic [1:0][2:0] err_source_o,
+    output logic [1:0][PaBits-1:0] err_addr_o,
+    output logic [1:0][15:0] err_syndrome_o,
     // Activity
     output logic busy_o
 );
@@ -229,6 +261,7 @@ module dz_pipe_main #(
     logic [WordBytes-1:0] wmask;
     logic                 invalidate;  // flush or inval
     dz_st_op_e            cbo;
+    logic [2:0]           source;      // error log source of a repair
   } op_t;
 
   // DECISION RECORD
@@ -268,6 +301,14 @@ module dz_pipe_main #(
     logic                wait_way;        // no way or no eviction entry
     logic [4:0]          snp_cr;
     logic                snp_from_evict;
+    logic                ue_cancel;       // undone when the data read finds an uncorrectable word
+    logic                scrub;           // stage 3 decides the line from its data read
+    logic                repair;          // post a repair of repair_way
+    logic [WayBits-1:0]  repair_way;
+    logic                err_valid;       // tag or poison event
+    logic [2:0]          err_class;
+    logic [2:0]          err_source;
+    logic [7:0]          err_syndrome;
   } decision_t;
 
   logic                                            s1_valid;
@@ -337,6 +378,12 @@ module dz_pipe_main #(
       .touch_valid_i     (touch_valid_i),
       .touch_set_i       (touch_set_i),
       .touch_way_i       (touch_way_i),
+      .scrub_valid_i     (scrub_valid_i),
+      .scrub_ready_o     (scrub_ready_o),
+      .scrub_set_i       (scrub_set_i),
+      .scrub_way_i       (scrub_way_i),
+      .scrub_demand_i    (scrub_demand_i),
+      .scrub_source_i    (scrub_source_i),
       .ev_clean_valid_i  (ev_clean_valid_i),
       .ev_clean_idx_i    (ev_clean_idx_i),
       .ev_clean_line_i   (ev_clean_line_i),
@@ -386,6 +433,15 @@ module dz_pipe_main #(
       .tag_rd_tag_i       (tag_rd_tag_i),
       .tag_rd_state_i     (tag_rd_state_i),
       .tag_rd_ue_i        (tag_rd_ue_i),
+      .tag_rd_ce_i        (tag_rd_ce_i),
+      .tag_rd_syndrome_i  (tag_rd_syndrome_i),
+      .alt_rd_en_o        (alt_rd_en_o),
+      .alt_rd_set_o       (alt_rd_set_o),
+      .alt_rd_tag_i       (alt_rd_tag_i),
+      .alt_rd_state_i     (alt_rd_state_i),
+      .alt_rd_ce_i        (alt_rd_ce_i),
+      .alt_rd_ue_i        (alt_rd_ue_i),
+      .alt_rd_syndrome_i  (alt_rd_syndrome_i),
       .plru_rd_en_o       (plru_rd_en_o),
       .plru_rd_set_o      (plru_rd_set_o),
       .plru_rd_bits_i     (plru_rd_bits_i),
@@ -467,6 +523,8 @@ module dz_pipe_main #(
       .plru_wr_bits_o     (plru_wr_bits_o),
       .data_rd_data_i     (data_rd_data_i),
       .data_rd_poison_i   (data_rd_poison_i),
+      .data_rd_syndrome_i (data_rd_syndrome_i),
+      .ecc_correct_i      (ecc_correct_i),
       .data_wr_valid_o    (data_wr_valid_o),
       .data_wr_set_o      (data_wr_set_o),
       .data_wr_way_o      (data_wr_way_o),
@@ -527,7 +585,16 @@ module dz_pipe_main #(
       .mt_rsp_valid_o     (mt_rsp_valid_o),
       .mt_rsp_bcast_o     (mt_rsp_bcast_o),
       .mt_rsp_kind_o      (mt_rsp_kind_o),
-      .mt_rsp_wait_o      (mt_rsp_wait_o)
+      .mt_rsp_wait_o      (mt_rsp_wait_o),
+      .repair_valid_o     (repair_valid_o),
+      .repair_set_o       (repair_set_o),
+      .repair_way_o       (repair_way_o),
+      .repair_source_o    (repair_source_o),
+      .err_valid_o        (err_valid_o),
+      .err_class_o        (err_class_o),
+      .err_source_o       (err_source_o),
+      .err_addr_o         (err_addr_o),
+      .err_syndrome_o     (err_syndrome_o)
   );
 
 endmodule

@@ -65,6 +65,13 @@ module dz_pipe_main_arb #(
     input logic touch_valid_i,
     input logic [SetBits-1:0] touch_set_i,
     input logic [WayBits-1:0] touch_way_i,
+    // Repairs and the background scrub of one set and way
+    input logic scrub_valid_i,
+    output logic scrub_ready_o,
+    input logic [SetBits-1:0] scrub_set_i,
+    input logic [WayBits-1:0] scrub_way_i,
+    input logic scrub_demand_i,
+    input logic [2:0] scrub_source_i,
     // WriteClean completions
     input logic ev_clean_valid_i,
     input logic [EvictBits-1:0] ev_clean_idx_i,
@@ -182,6 +189,8 @@ module dz_pipe_main_arb #(
   logic drain_ok;
   logic mt_ok;
   logic touch_ok;
+  logic repair_ok;
+  logic scrub_ok;
 
   // Only a MakeUnique install writes data (the zero line)
   assign inst_ok = inst_valid_i && !set_busy(
@@ -195,6 +204,11 @@ module dz_pipe_main_arb #(
   assign mt_ok = mt_valid_i && !set_busy(mt_line_i[SetBits-1:0]) && data_wr_space_i;
   assign touch_ok = touch_q_valid && !set_busy(touch_q_set);
 
+  // Repairs come right after installs, so an operation that met an error and retries finds the
+  // line repaired. The timed scrub comes last. Both may write the corrected line.
+  assign scrub_ok = scrub_valid_i && !set_busy(scrub_set_i) && data_wr_space_i;
+  assign repair_ok = scrub_ok && scrub_demand_i;
+
   logic s0_valid;
   op_t  s0_op;
 
@@ -207,6 +221,7 @@ module dz_pipe_main_arb #(
     mt_ready_o    = 1'b0;
     touch_q_pop   = 1'b0;
     clean_ready   = 1'b0;
+    scrub_ready_o = 1'b0;
     s0_valid      = 1'b1;
     s0_op         = '0;
     s0_op.bank    = at_bank_i;
@@ -221,6 +236,12 @@ module dz_pipe_main_arb #(
       s0_op.idx        = IdxBits'(inst_idx_i);
       s0_op.inst_state = inst_state_i;
       s0_op.inst_err   = inst_err_i;
+    end else if (repair_ok) begin
+      scrub_ready_o = 1'b1;
+      s0_op.op      = DZ_MP_SCRUB;
+      s0_op.line    = LineAddr'(scrub_set_i);
+      s0_op.way     = scrub_way_i;
+      s0_op.source  = scrub_source_i;
     end else if (clean_ok) begin
       clean_ready = 1'b1;
       s0_op.op    = DZ_MP_CLEAN;
@@ -258,6 +279,12 @@ module dz_pipe_main_arb #(
       s0_op.op    = DZ_MP_TOUCH;
       s0_op.line  = LineAddr'(touch_q_set);
       s0_op.way   = touch_q_way;
+    end else if (scrub_ok) begin
+      scrub_ready_o = 1'b1;
+      s0_op.op      = DZ_MP_SCRUB;
+      s0_op.line    = LineAddr'(scrub_set_i);
+      s0_op.way     = scrub_way_i;
+      s0_op.source  = scrub_source_i;
     end else begin
       s0_valid = 1'b0;
     end

@@ -9,6 +9,7 @@ module dz_pipe_main_commit #(
     localparam int unsigned SetBits = dz_pkg::dz_index_bits(Cfg),
     localparam int unsigned TagBits = dz_pkg::dz_tag_bits(Cfg),
     localparam int unsigned LineAddr = dz_pkg::dz_line_addr_bits(Cfg),
+    localparam int unsigned PaBits = Cfg.pa_bits,
     localparam int unsigned LineBits = dz_pkg::dz_line_bits(Cfg),
     localparam int unsigned LineBytes = Cfg.line_bytes,
     localparam int unsigned LineWords = LineBits / 64,
@@ -65,6 +66,8 @@ module dz_pipe_main_commit #(
     // Data array
     input logic [Banks-1:0][WordBits-1:0] data_rd_data_i,
     input logic [Banks-1:0][EccWords-1:0] data_rd_poison_i,
+    input logic [Banks-1:0][EccWords-1:0][7:0] data_rd_syndrome_i,
+    input logic ecc_correct_i,
     output logic data_wr_valid_o,
     output logic [SetBits-1:0] data_wr_set_o,
     output logic [WayBits-1:0] data_wr_way_o,
@@ -133,7 +136,17 @@ module dz_pipe_main_commit #(
     output logic mt_rsp_valid_o,
     output logic mt_rsp_bcast_o,
     output dz_pipe_pkg::dz_sr_kind_e mt_rsp_kind_o,
-    output logic [WaitBits-1:0] mt_rsp_wait_o
+    output logic [WaitBits-1:0] mt_rsp_wait_o,
+    // Repair of one way of this set, and error events
+    output logic repair_valid_o,
+    output logic [SetBits-1:0] repair_set_o,
+    output logic [WayBits-1:0] repair_way_o,
+    output logic [2:0] repair_source_o,
+    output logic [1:0] err_valid_o,
+    output logic [1:0][2:0] err_class_o,
+    output logic [1:0][2:0] err_source_o,
+    output logic [1:0][PaBits-1:0] err_addr_o,
+    output logic [1:0][15:0] err_syndrome_o
 );
 
   import dz_pkg::*;
@@ -168,15 +181,50 @@ module dz_pipe_main_commit #(
     end
   end
 
-  assign s3_tag_wr_o = s3_valid_i && s3_dec_q.tag_wr;
+  // DATA ERRORS OF THE STAGE-3 READ
+  // Only the banks read in stage 2 are looked at. An operation marked ue_cancel that finds an
+  // error in a line not yet poisoned has no effect and is retried after the repair it posts. A
+  // correctable word cancels it only while corrections are written back, or it would never end.
+  logic [LineWords-1:0] s3_word_ue;
+  logic [LineWords-1:0] s3_word_ce;
+  logic                 s3_ue;
+  logic                 s3_ce;
+  logic                 s3_cancel;
+  logic                 s3_scrub_ue;
+  logic                 s3_scrub_fix;
+  logic                 s3_scrub_inval;
+  dz_sr_kind_e          s3_kind;
+
+  always_comb begin
+    for (int unsigned word = 0; word < LineWords; word++) begin
+      logic read;
+      read = s3_dec_q.data_rd && s3_dec_q.data_banks[word/EccWords];
+      s3_word_ue[word] = read && data_rd_poison_i[word/EccWords][word%EccWords];
+      s3_word_ce[word] = read && !data_rd_poison_i[word/EccWords][word%EccWords] &&
+                         (data_rd_syndrome_i[word/EccWords][word%EccWords] != '0);
+    end
+  end
+
+  assign s3_ue = (s3_word_ue != '0);
+  assign s3_ce = (s3_word_ce != '0);
+  assign s3_cancel = s3_valid_i && s3_dec_q.ue_cancel && (s3_ue || (s3_ce && ecc_correct_i));
+  assign s3_scrub_ue = s3_valid_i && s3_dec_q.scrub && s3_ue;
+  assign s3_scrub_fix = s3_valid_i && s3_dec_q.scrub && !s3_ue && s3_ce && ecc_correct_i;
+  assign s3_scrub_inval = s3_scrub_ue && !dz_state_dirty(s3_dec_q.tag_state);
+  assign s3_kind = s3_cancel ? DZ_SR_RETRY : s3_dec_q.rsp_kind;
+
+  // A repair that reads an uncorrectable word invalidates a clean line and poisons a dirty one
+  assign s3_tag_wr_o = s3_valid_i && ((s3_dec_q.tag_wr && !s3_cancel) || s3_scrub_ue);
   assign s3_tag_mask_o = s3_dec_q.tag_mask;
   assign s3_tag_value_o = s3_dec_q.tag_value;
-  assign s3_tag_state_o = s3_dec_q.tag_state;
+  assign s3_tag_state_o = !s3_scrub_ue ? s3_dec_q.tag_state :
+                          s3_scrub_inval ? DZ_STATE_I : DZ_STATE_PD;
   assign s3_plru_wr_o = s3_valid_i && s3_dec_q.plru_wr;
   assign s3_plru_bits_o = s3_dec_q.plru_bits;
-  assign s3_mshr_alloc_o = s3_valid_i && s3_dec_q.mshr_cmd && (s3_dec_q.mshr_op == DZ_MSHR_CMD_ALLOC);
+  assign s3_mshr_alloc_o = s3_valid_i && s3_dec_q.mshr_cmd && !s3_cancel &&
+                           (s3_dec_q.mshr_op == DZ_MSHR_CMD_ALLOC);
   assign s3_mshr_release_o = s3_valid_i && s3_dec_q.mshr_cmd && (s3_dec_q.mshr_op == DZ_MSHR_CMD_FREE);
-  assign s3_ev_alloc_o = s3_valid_i && s3_dec_q.ev_alloc;
+  assign s3_ev_alloc_o = s3_valid_i && s3_dec_q.ev_alloc && !s3_cancel;
 
   // The MSHR file allocates its registered free index of this cycle, which can differ from the
   // one seen in stage 2 when another entry was freed in between
@@ -211,6 +259,9 @@ module dz_pipe_main_commit #(
     end else if (s3_dec_q.zero) begin
       s3_wr_bytes = '0;
       s3_wr_mask  = '1;
+    end else if (s3_op_i.op == DZ_MP_SCRUB) begin
+      s3_wr_bytes = '0;
+      s3_wr_mask  = '0;
     end else begin
       s3_wr_bytes = '0;
       s3_wr_mask  = '0;
@@ -237,13 +288,13 @@ module dz_pipe_main_commit #(
     data_wr_poison_o = poison;
   end
 
-  assign data_wr_valid_o = s3_valid_i && s3_dec_q.data_wr;
+  assign data_wr_valid_o = s3_valid_i && ((s3_dec_q.data_wr && !s3_cancel) || s3_scrub_fix);
   assign data_wr_set_o = s3_set_o;
   assign data_wr_way_o = s3_dec_q.data_way;
   assign data_wr_bank_mask_o = s3_dec_q.data_banks;
 
   // MSHR commands
-  assign mshr_cmd_valid_o = s3_valid_i && s3_dec_q.mshr_cmd;
+  assign mshr_cmd_valid_o = s3_valid_i && s3_dec_q.mshr_cmd && !s3_cancel;
   assign mshr_cmd_op_o = s3_dec_q.mshr_op;
   assign mshr_cmd_idx_o = s3_mshr_idx;
   assign mshr_cmd_line_o = s3_op_i.line;
@@ -293,7 +344,7 @@ module dz_pipe_main_commit #(
     rq_upd_idx_o      = RqBits'(s3_op_i.idx);
     rq_upd_main_o     = s3_dec_q.rsp_main;
     rq_upd_wait_idx_o = s3_wait;
-    case (s3_dec_q.rsp_kind)
+    case (s3_kind)
       DZ_SR_MSHR:  rq_upd_cond_o = DZ_RQ_MSHR;
       DZ_SR_EVICT: rq_upd_cond_o = DZ_RQ_EVICT;
       DZ_SR_RETRY: begin
@@ -310,7 +361,7 @@ module dz_pipe_main_commit #(
   // Store-side results
   assign smb_upd_valid_o = s3_valid_i && (s3_op_i.op == DZ_MP_DRAIN);
   assign smb_upd_idx_o   = SmbBits'(s3_op_i.idx);
-  assign smb_upd_kind_o  = s3_dec_q.rsp_kind;
+  assign smb_upd_kind_o  = s3_kind;
   assign smb_upd_mshr_o  = MshrBits'(s3_wait);
 
   logic [WordBits-1:0] s3_at_word;
@@ -321,19 +372,65 @@ module dz_pipe_main_commit #(
 
   assign at_rsp_valid_o  = s3_valid_i && ((s3_op_i.op == DZ_MP_AMO_RD) ||
                                           (s3_op_i.op == DZ_MP_AMO_WR));
-  assign at_rsp_kind_o = s3_dec_q.rsp_kind;
+  assign at_rsp_kind_o = s3_kind;
   assign at_rsp_mshr_o = MshrBits'(s3_wait);
   assign at_rsp_fail_o = s3_dec_q.rsp_fail;
   assign at_rsp_data_o = s3_at_word;
   assign at_rsp_poison_o = |s3_at_poison;
-  assign resv_clear_o = s3_valid_i && s3_dec_q.resv_clear;
+  assign resv_clear_o = s3_valid_i && s3_dec_q.resv_clear && !s3_cancel &&
+                        (!s3_dec_q.scrub || s3_scrub_inval);
   assign window_held_o = s3_valid_i && s3_dec_q.window_held;
 
   assign mt_rsp_valid_o = s3_valid_i && ((s3_op_i.op == DZ_MP_INIT) || (s3_op_i.op == DZ_MP_CBO) ||
                                          (s3_op_i.op == DZ_MP_FLUSH));
-  assign mt_rsp_kind_o = s3_dec_q.rsp_kind;
+  // A flush that wrote a line back tells the engine which entry to wait for
+  assign mt_rsp_kind_o = ((s3_op_i.op == DZ_MP_FLUSH) && s3_ev_alloc_o) ? DZ_SR_EVICT : s3_kind;
   assign mt_rsp_wait_o = s3_dec_q.ev_alloc ? WaitBits'(ev_alloc_idx_i) : s3_wait;
   assign mt_rsp_bcast_o = s3_dec_q.bcast;
+
+  // REPAIRS AND ERROR EVENTS
+  localparam int unsigned WordIndexBits = (LineWords > 1) ? $clog2(LineWords) : 1;
+
+  // An access posts a repair of the way whose tag or data had an error, and the repair, which
+  // reads both tag copies and the whole line, is the one that logs it
+  assign repair_valid_o = s3_valid_i && (s3_dec_q.repair ||
+                                         (!s3_dec_q.scrub && (s3_ue || s3_ce)));
+  assign repair_set_o = s3_set_o;
+  assign repair_way_o = s3_dec_q.repair ? s3_dec_q.repair_way : s3_dec_q.data_way;
+  assign repair_source_o = s3_dec_q.err_source;
+
+  logic [ LineWords-1:0][7:0] s3_syndromes;
+  logic [ LineWords-1:0] s3_err_word_vec;
+  logic [ WordIndexBits-1:0] s3_err_word;
+  logic [  PaBits-1:0] s3_line_addr;
+
+  // The first uncorrectable word is logged, else the first correctable one
+  assign s3_syndromes = data_rd_syndrome_i;
+  assign s3_err_word_vec = s3_ue ? s3_word_ue : s3_word_ce;
+
+  always_comb begin
+    s3_err_word = '0;
+    for (int word = LineWords - 1; word >= 0; word--) begin
+      if (s3_err_word_vec[word]) begin
+        s3_err_word = WordIndexBits'(word);
+      end
+    end
+  end
+
+  assign s3_line_addr = PaBits'({s3_dec_q.tag_value, s3_set_o}) << $clog2(LineBytes);
+
+  always_comb begin
+    err_valid_o[0]    = s3_valid_i && s3_dec_q.err_valid && !s3_cancel;
+    err_class_o[0]    = s3_dec_q.err_class;
+    err_source_o[0]   = s3_dec_q.err_source;
+    err_addr_o[0]     = s3_line_addr;
+    err_syndrome_o[0] = 16'(s3_dec_q.err_syndrome);
+    err_valid_o[1]    = s3_valid_i && s3_dec_q.scrub && (s3_ue || s3_ce);
+    err_class_o[1]    = s3_ue ? DzErrUeData : DzErrCeData;
+    err_source_o[1]   = s3_dec_q.err_source;
+    err_addr_o[1]     = s3_line_addr | (PaBits'(s3_err_word) << 3);
+    err_syndrome_o[1] = 16'(s3_syndromes[s3_err_word]);
+  end
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -8,6 +8,8 @@ module dz_pipe_main_decide #(
     localparam int unsigned TreeBits = (1 << WayBits) - 1,
     localparam int unsigned SetBits = dz_pkg::dz_index_bits(Cfg),
     localparam int unsigned TagBits = dz_pkg::dz_tag_bits(Cfg),
+    localparam int unsigned TagSyndromeBits = dz_pkg::dz_tag_word_bits(Cfg) -
+        dz_pkg::dz_tag_entry_bits(Cfg),
     localparam int unsigned LineAddr = dz_pkg::dz_line_addr_bits(Cfg),
     localparam int unsigned LineBytes = Cfg.line_bytes,
     localparam int unsigned WordBits = Cfg.core_data_bits,
@@ -54,6 +56,16 @@ module dz_pipe_main_decide #(
     input logic [Ways-1:0][TagBits-1:0] tag_rd_tag_i,
     input dz_pkg::dz_state_e [Ways-1:0] tag_rd_state_i,
     input logic [Ways-1:0] tag_rd_ue_i,
+    input logic [Ways-1:0] tag_rd_ce_i,
+    input logic [Ways-1:0][TagSyndromeBits-1:0] tag_rd_syndrome_i,
+    // Load tag copy, lent to a scrub in its stage 1
+    output logic alt_rd_en_o,
+    output logic [SetBits-1:0] alt_rd_set_o,
+    input logic [Ways-1:0][TagBits-1:0] alt_rd_tag_i,
+    input dz_pkg::dz_state_e [Ways-1:0] alt_rd_state_i,
+    input logic [Ways-1:0] alt_rd_ce_i,
+    input logic [Ways-1:0] alt_rd_ue_i,
+    input logic [Ways-1:0][TagSyndromeBits-1:0] alt_rd_syndrome_i,
     output logic plru_rd_en_o,
     output logic [SetBits-1:0] plru_rd_set_o,
     input logic [TreeBits-1:0] plru_rd_bits_i,
@@ -128,6 +140,8 @@ module dz_pipe_main_decide #(
   assign rack_pend_line_o = s1_op_i.line;
   assign smb_lk_line_o    = s1_op_i.line;
   assign rq_lk_line_o     = s1_op_i.line;
+  assign alt_rd_en_o      = s1_valid_i && (s1_op_i.op == DZ_MP_SCRUB);
+  assign alt_rd_set_o     = s1_set;
 
   // Lookup results, and the stage-3 writes of this cycle replayed over the stage-2 read results
   logic                      s2_mshr_hit_q;
@@ -189,22 +203,41 @@ module dz_pipe_main_decide #(
   logic      [    Ways-1:0][TagBits-1:0] s2_tags;
   dz_state_e [    Ways-1:0]              s2_states;
   logic      [    Ways-1:0]              s2_ue;
+  logic      [    Ways-1:0]              s2_ce;
+  logic      [    Ways-1:0][TagBits-1:0] s2_alt_tags;
+  dz_state_e [    Ways-1:0]              s2_alt_states;
+  logic      [    Ways-1:0]              s2_alt_ue;
+  logic      [    Ways-1:0]              s2_alt_ce;
   logic      [TreeBits-1:0]              s2_plru;
 
   always_comb begin
     for (int unsigned way = 0; way < Ways; way++) begin
       if (s2_byp_tag_q && s2_byp_mask_q[way]) begin
-        s2_tags[way]   = s2_byp_tag_value_q;
-        s2_states[way] = s2_byp_state_q;
-        s2_ue[way]     = 1'b0;
+        s2_tags[way]       = s2_byp_tag_value_q;
+        s2_states[way]     = s2_byp_state_q;
+        s2_ue[way]         = 1'b0;
+        s2_ce[way]         = 1'b0;
+        s2_alt_tags[way]   = s2_byp_tag_value_q;
+        s2_alt_states[way] = s2_byp_state_q;
+        s2_alt_ue[way]     = 1'b0;
+        s2_alt_ce[way]     = 1'b0;
       end else begin
-        s2_tags[way]   = tag_rd_tag_i[way];
-        s2_states[way] = tag_rd_state_i[way];
-        s2_ue[way]     = tag_rd_ue_i[way];
+        s2_tags[way]       = tag_rd_tag_i[way];
+        s2_states[way]     = tag_rd_state_i[way];
+        s2_ue[way]         = tag_rd_ue_i[way];
+        s2_ce[way]         = tag_rd_ce_i[way];
+        s2_alt_tags[way]   = alt_rd_tag_i[way];
+        s2_alt_states[way] = alt_rd_state_i[way];
+        s2_alt_ue[way]     = alt_rd_ue_i[way];
+        s2_alt_ce[way]     = alt_rd_ce_i[way];
       end
-      // Lines are all Invalid while the reset sweep runs
+      // Lines are all Invalid while the reset sweep runs, and the RAMs hold no codes yet
       if (init_active_i) begin
         s2_states[way] = DZ_STATE_I;
+        s2_ue[way]     = 1'b0;
+        s2_ce[way]     = 1'b0;
+        s2_alt_ue[way] = 1'b0;
+        s2_alt_ce[way] = 1'b0;
       end
     end
     s2_plru = s2_byp_plru_q ? s2_byp_plru_bits_q : plru_rd_bits_i;
@@ -221,8 +254,8 @@ module dz_pipe_main_decide #(
   assign s2_tag = s2_op_i.line[LineAddr-1:SetBits];
 
   for (genvar way = 0; way < Ways; way++) begin : gen_compare
-    assign s2_hit_vec[way] = (s2_states[way] != DZ_STATE_I) && !s2_ue[way] &&
-                             (s2_tags[way] == s2_tag);
+    assign s2_hit_vec[way] = (s2_states[way] != DZ_STATE_I) && (s2_states[way] != DZ_STATE_PT) &&
+                             !s2_ue[way] && (s2_tags[way] == s2_tag);
   end
 
   dz_find_first #(
@@ -252,7 +285,8 @@ module dz_pipe_main_decide #(
   logic      [ WayBits-1:0] s2_touch_way;
 
   for (genvar way = 0; way < Ways; way++) begin : gen_avail
-    assign s2_avail[way] = !s2_rsv_q[way] && (s2_states[way] != DZ_STATE_PD) && !s2_ue[way] &&
+    assign s2_avail[way] = !s2_rsv_q[way] && (s2_states[way] != DZ_STATE_PD) &&
+                           (s2_states[way] != DZ_STATE_PT) && !s2_ue[way] &&
                            !(lock_valid_i && (s2_states[way] != DZ_STATE_I) &&
                              ({s2_tags[way], s2_set} == lock_line_i));
     assign s2_invalid[way] = s2_avail[way] && (s2_states[way] == DZ_STATE_I);
@@ -292,6 +326,54 @@ module dz_pipe_main_decide #(
 
   assign s2_mshr_free = (mshr_free_valid_i && !s3_mshr_alloc_i) || s3_mshr_release_i;
   assign s2_ev_free   = (ev_free_count_i > (s3_ev_alloc_i ? EvictCount'(1) : EvictCount'(0)));
+
+  // POISONED WAYS AND TAG ERRORS
+  // A way whose tag was lost may have held the requested line dirty, so a miss in its set is an
+  // error. So is a miss in a set whose ways are all poisoned, which has no way to offer.
+  logic [   Ways-1:0] s2_pt_vec;
+  logic [   Ways-1:0] s2_poisoned_vec;
+  logic               s2_poisoned_set;
+  logic [WayBits-1:0] s2_ue_way;
+  logic               s2_ue_any;
+  logic [WayBits-1:0] s2_ce_way;
+  logic               s2_ce_any;
+
+  for (genvar way = 0; way < Ways; way++) begin : gen_poisoned
+    assign s2_pt_vec[way] = !s2_ue[way] && (s2_states[way] == DZ_STATE_PT);
+    assign s2_poisoned_vec[way] = !s2_ue[way] && !s2_rsv_q[way] &&
+                                  ((s2_states[way] == DZ_STATE_PD) || (s2_states[way] == DZ_STATE_PT));
+  end
+
+  assign s2_poisoned_set = (s2_pt_vec != '0) || (s2_poisoned_vec == '1);
+
+  dz_find_first #(
+      .N(Ways)
+  ) u_ue_way (
+      .in_i    (s2_ue),
+      .onehot_o(),
+      .index_o (s2_ue_way),
+      .valid_o (s2_ue_any)
+  );
+
+  dz_find_first #(
+      .N(Ways)
+  ) u_ce_way (
+      .in_i    (s2_ce),
+      .onehot_o(),
+      .index_o (s2_ce_way),
+      .valid_o (s2_ce_any)
+  );
+
+  function automatic logic [2:0] op_source(dz_mp_op_e op);
+    case (op)
+      DZ_MP_LOAD:                             return DzSrcLoad;
+      DZ_MP_SNOOP:                            return DzSrcSnoop;
+      DZ_MP_DRAIN, DZ_MP_AMO_RD, DZ_MP_AMO_WR: return DzSrcStore;
+      DZ_MP_CBO, DZ_MP_FLUSH:                 return DzSrcMaint;
+      DZ_MP_INSTALL:                          return DzSrcFill;
+      default:                                return DzSrcScrub;
+    endcase
+  endfunction
 
   // Snoop answer from the array state and from an eviction entry
   logic [4:0] s2_snp_cr;
@@ -347,6 +429,10 @@ module dz_pipe_main_decide #(
       dec.mshr_req = DZ_MSHR_CLEAN_UNIQUE;
       dec.rsp_kind = DZ_SR_MSHR;
       dec.rsp_wait = WaitBits'(mshr_free_idx_i);
+    end else if (s2_poisoned_set) begin
+      dec.rsp_kind  = DZ_SR_ERROR;
+      dec.err_valid = 1'b1;
+      dec.err_class = DzErrPoison;
     end else if (!s2_victim_any || ((s2_victim_state != DZ_STATE_I) && !s2_ev_free)) begin
       dec.rsp_kind = DZ_SR_RETRY;
       dec.wait_way = 1'b1;
@@ -370,6 +456,9 @@ module dz_pipe_main_decide #(
         dec.tag_value  = s2_tags[s2_victim_way];
         dec.tag_state  = DZ_STATE_I;
         dec.resv_clear = resv_valid_i && ({s2_tags[s2_victim_way], s2_set} == resv_line_i);
+        // A dirty victim that reads uncorrectable stays and is poisoned by its repair
+        dec.ue_cancel  = dz_state_dirty(s2_victim_state);
+        dec.err_source = DzSrcWriteback;
       end
     end
     return dec;
@@ -397,12 +486,65 @@ module dz_pipe_main_decide #(
     end
   end
 
+  // REPAIR AND SCRUB
+  // Both tag copies of the way are read. A good copy, corrected if need be, is written back to
+  // both when either copy had an error. With both copies lost the way is poisoned. The line's
+  // data outcome is decided in stage 3 from its read. A way reserved for a fill is left alone.
+  function automatic decision_t scrub_decision(decision_t base);
+    decision_t                      dec;
+    logic      [       WayBits-1:0] way;
+    logic      [       TagBits-1:0] tag;
+    dz_state_e                      state;
+    dec            = base;
+    way            = s2_op_i.way;
+    dec.data_way   = way;
+    dec.tag_mask   = Ways'(1) << way;
+    dec.err_source = s2_op_i.source;
+    if (!s2_ue[way]) begin
+      tag   = s2_tags[way];
+      state = s2_states[way];
+    end else begin
+      tag   = s2_alt_tags[way];
+      state = s2_alt_states[way];
+    end
+    if (s2_rsv_q[way]) begin
+      dec.rsp_kind = DZ_SR_DONE;
+    end else if (s2_ue[way] && s2_alt_ue[way]) begin
+      dec.tag_wr       = 1'b1;
+      dec.tag_value    = '0;
+      dec.tag_state    = DZ_STATE_PT;
+      dec.err_valid    = 1'b1;
+      dec.err_class    = DzErrUeTag;
+      dec.err_syndrome = 8'(tag_rd_syndrome_i[way]);
+    end else begin
+      dec.tag_value = tag;
+      dec.tag_state = state;
+      dec.tag_wr    = s2_ue[way] || s2_alt_ue[way] || s2_ce[way] || s2_alt_ce[way];
+      dec.err_valid = dec.tag_wr;
+      if (s2_ue[way] || s2_alt_ue[way]) begin
+        dec.err_class    = DzErrUeTag;
+        dec.err_syndrome = s2_ue[way] ? 8'(tag_rd_syndrome_i[way]) : 8'(alt_rd_syndrome_i[way]);
+      end else begin
+        dec.err_class    = DzErrCeTag;
+        dec.err_syndrome = s2_ce[way] ? 8'(tag_rd_syndrome_i[way]) : 8'(alt_rd_syndrome_i[way]);
+      end
+      if ((state != DZ_STATE_I) && (state != DZ_STATE_PD) && (state != DZ_STATE_PT)) begin
+        dec.scrub      = 1'b1;
+        dec.data_rd    = 1'b1;
+        dec.data_banks = '1;
+        dec.resv_clear = resv_valid_i && ({tag, s2_set} == resv_line_i);
+      end
+    end
+    return dec;
+  endfunction
+
   always_comb begin
     s2_dec           = '0;
     s2_dec.tag_value = s2_tag;
     s2_dec.plru_bits = s2_plru_next;
     s2_dec.data_way  = s2_hit_way;
     s2_dec.rsp_kind  = DZ_SR_DONE;
+    s2_dec.err_source = op_source(s2_op_i.op);
     case (s2_op_i.op)
       DZ_MP_INSTALL: begin
         s2_dec.rack     = 1'b1;
@@ -496,6 +638,8 @@ module dz_pipe_main_decide #(
           s2_dec.data_banks = '1;
           s2_dec.resv_clear = resv_valid_i && (resv_line_i == s2_op_i.line) &&
               !dz_state_unique(s2_snp_state);
+          s2_dec.err_valid = (s2_hit_state == DZ_STATE_PD);
+          s2_dec.err_class = DzErrPoison;
           // An invalidated Shared copy under a pending upgrade must be fetched again
           if (s2_mshr_hit_q && (s2_snp_state == DZ_STATE_I)) begin
             s2_dec.mshr_cmd = 1'b1;
@@ -509,9 +653,11 @@ module dz_pipe_main_decide #(
         if (s2_hit) begin
           s2_dec.rsp_kind = DZ_SR_DONE;
         end else begin
-          // A load miss to a line with a buffered store fetches it Unique at once
+          // A load miss to a line with a buffered store fetches it Unique at once. A load that
+          // meets a poisoned set is answered and logged by the load pipe.
           s2_dec = miss_path(s2_dec, s2_smb_hit_q, 1'b0);
-          s2_dec.rsp_main = 1'b1;
+          s2_dec.rsp_main  = 1'b1;
+          s2_dec.err_valid = 1'b0;
         end
       end
 
@@ -541,8 +687,11 @@ module dz_pipe_main_decide #(
           // The line left between the halves of an AMO: start again from the read
           s2_dec.rsp_kind = DZ_SR_RETRY;
         end else if (s2_unique) begin
-          s2_dec.plru_wr = 1'b1;
-          s2_dec.data_rd = 1'b1;
+          s2_dec.plru_wr   = 1'b1;
+          s2_dec.data_rd   = 1'b1;
+          s2_dec.ue_cancel = (s2_hit_state != DZ_STATE_PD);
+          s2_dec.err_valid = (s2_hit_state == DZ_STATE_PD);
+          s2_dec.err_class = DzErrPoison;
           if (s2_op_i.op == DZ_MP_DRAIN) begin
             s2_dec.data_banks = s2_store_banks;
           end else begin
@@ -592,11 +741,14 @@ module dz_pipe_main_decide #(
           s2_dec.rsp_wait = WaitBits'(s2_mshr_idx_q);
         end else if (s2_hit && (s2_hit_state == DZ_STATE_PD)) begin
           // A poisoned line is never written back as good data; it stays and reports
-          s2_dec.rsp_kind = DZ_SR_ERROR;
+          s2_dec.rsp_kind  = DZ_SR_ERROR;
+          s2_dec.err_valid = 1'b1;
+          s2_dec.err_class = DzErrPoison;
         end else if (s2_hit && dz_state_dirty(s2_hit_state)) begin
           if (!s2_ev_free) begin
             s2_dec.rsp_kind = DZ_SR_RETRY;
           end else begin
+            s2_dec.ue_cancel  = 1'b1;
             s2_dec.ev_alloc   = 1'b1;
             s2_dec.ev_state   = s2_hit_state;
             s2_dec.ev_keep    = (s2_op_i.cbo == DZ_ST_CBO_CLEAN);
@@ -622,11 +774,22 @@ module dz_pipe_main_decide #(
         s2_dec.data_way  = s2_op_i.way;
         s2_dec.tag_value = s2_tags[s2_op_i.way];
         if (s2_states[s2_op_i.way] == DZ_STATE_PD) begin
-          s2_dec.rsp_kind = DZ_SR_ERROR;
+          s2_dec.rsp_kind  = DZ_SR_ERROR;
+          s2_dec.err_valid = 1'b1;
+          s2_dec.err_class = DzErrPoison;
+        end else if (s2_states[s2_op_i.way] == DZ_STATE_PT) begin
+          // Either form of the flush frees a way whose tag was lost
+          s2_dec.tag_wr    = 1'b1;
+          s2_dec.tag_mask  = Ways'(1) << s2_op_i.way;
+          s2_dec.tag_value = '0;
+          s2_dec.tag_state = DZ_STATE_I;
+          s2_dec.err_valid = 1'b1;
+          s2_dec.err_class = DzErrPoison;
         end else if (dz_state_dirty(s2_states[s2_op_i.way])) begin
           if (!s2_ev_free) begin
             s2_dec.rsp_kind = DZ_SR_RETRY;
           end else begin
+            s2_dec.ue_cancel  = 1'b1;
             s2_dec.ev_alloc   = 1'b1;
             s2_dec.ev_state   = s2_states[s2_op_i.way];
             s2_dec.ev_keep    = !s2_op_i.invalidate;
@@ -659,6 +822,10 @@ module dz_pipe_main_decide #(
         s2_dec.plru_wr = 1'b1;
       end
 
+      DZ_MP_SCRUB: begin
+        s2_dec = scrub_decision(s2_dec);
+      end
+
       DZ_MP_CLEAN: begin
         if (s2_hit && ((s2_hit_state == DZ_STATE_UD) || (s2_hit_state == DZ_STATE_SD))) begin
           s2_dec.tag_wr    = 1'b1;
@@ -671,6 +838,24 @@ module dz_pipe_main_decide #(
         s2_dec.rsp_kind = DZ_SR_DONE;
       end
     endcase
+
+    // An operation that meets an uncorrectable tag in its set waits for the repair of that way,
+    // because the way may hold its line. A correctable tag is used corrected and repaired.
+    if (s2_ue_any && ((s2_op_i.op == DZ_MP_SNOOP) || (s2_op_i.op == DZ_MP_LOAD) ||
+                      (s2_op_i.op == DZ_MP_DRAIN) || (s2_op_i.op == DZ_MP_AMO_RD) ||
+                      (s2_op_i.op == DZ_MP_AMO_WR) || (s2_op_i.op == DZ_MP_CBO) ||
+                      (s2_op_i.op == DZ_MP_FLUSH))) begin
+      s2_dec            = '0;
+      s2_dec.rsp_kind   = DZ_SR_RETRY;
+      s2_dec.rsp_retry  = (s2_op_i.op == DZ_MP_SNOOP);
+      s2_dec.rsp_main   = (s2_op_i.op == DZ_MP_LOAD);
+      s2_dec.repair     = 1'b1;
+      s2_dec.repair_way = s2_ue_way;
+      s2_dec.err_source = op_source(s2_op_i.op);
+    end else if (s2_ce_any && (s2_op_i.op != DZ_MP_SCRUB)) begin
+      s2_dec.repair     = 1'b1;
+      s2_dec.repair_way = s2_ce_way;
+    end
   end
 
   // Main-pipe data reads are issued in stage 2 once the way is known

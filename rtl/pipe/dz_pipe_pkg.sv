@@ -23,8 +23,26 @@ package dz_pipe_pkg;
     DZ_MP_FLUSH   = 4'd7,  // whole-cache flush of one set and way
     DZ_MP_INIT    = 4'd8,  // reset sweep of one set
     DZ_MP_TOUCH   = 4'd9,  // PLRU update from a load hit
-    DZ_MP_CLEAN   = 4'd10  // WriteClean answered: the line turns clean
+    DZ_MP_CLEAN   = 4'd10, // WriteClean answered: the line turns clean
+    DZ_MP_SCRUB   = 4'd11  // repair or background scrub of one set and way
   } dz_mp_op_e;
+
+  // ERROR LOG CLASSES (ERR_STATUS bits) AND SOURCES (ERR_TYPE.SOURCE)
+  localparam logic [2:0] DzErrCeData = 3'd0;
+  localparam logic [2:0] DzErrUeData = 3'd1;
+  localparam logic [2:0] DzErrCeTag = 3'd2;
+  localparam logic [2:0] DzErrUeTag = 3'd3;
+  localparam logic [2:0] DzErrBusRead = 3'd4;
+  localparam logic [2:0] DzErrBusWrite = 3'd5;
+  localparam logic [2:0] DzErrPoison = 3'd6;
+
+  localparam logic [2:0] DzSrcLoad = 3'd0;
+  localparam logic [2:0] DzSrcStore = 3'd1;
+  localparam logic [2:0] DzSrcSnoop = 3'd2;
+  localparam logic [2:0] DzSrcScrub = 3'd3;
+  localparam logic [2:0] DzSrcFill = 3'd4;
+  localparam logic [2:0] DzSrcWriteback = 3'd5;
+  localparam logic [2:0] DzSrcMaint = 3'd6;
 
   // RESULT OF A STORE-SIDE OPERATION (store-merge drain, atomic, maintenance)
   typedef enum logic [2:0] {

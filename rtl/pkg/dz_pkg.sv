@@ -347,7 +347,8 @@ package dz_pkg;
     DZ_STATE_SD = 3'd2,  // SharedDirty
     DZ_STATE_UC = 3'd3,  // UniqueClean
     DZ_STATE_UD = 3'd4,  // UniqueDirty
-    DZ_STATE_PD = 3'd5   // poisoned dirty: uncorrectable data that may be the only copy
+    DZ_STATE_PD = 3'd5,  // poisoned dirty: uncorrectable data that may be the only copy
+    DZ_STATE_PT = 3'd6   // poisoned way: the tag was lost in both copies
   } dz_state_e;
 
   function automatic bit dz_state_unique(dz_state_e state);

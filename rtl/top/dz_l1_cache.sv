@@ -48,6 +48,7 @@ module dz_l1_cache #(
   localparam int unsigned TreeBits = (1 << WayBits) - 1;
   localparam int unsigned SetBits = dz_index_bits(Cfg);
   localparam int unsigned TagBits = dz_tag_bits(Cfg);
+  localparam int unsigned TagSynBits = dz_tag_word_bits(Cfg) - dz_tag_entry_bits(Cfg);
   localparam int unsigned LineAddr = dz_line_addr_bits(Cfg);
   localparam int unsigned LineBits = dz_line_bits(Cfg);
   localparam int unsigned LineBytes = Cfg.line_bytes;
@@ -71,7 +72,7 @@ module dz_l1_cache #(
   localparam int unsigned DirBits = (dz_dir_bits(Cfg) > 0) ? dz_dir_bits(Cfg) : 1;
   localparam int unsigned CoreTag = Cfg.core_tag_bits;
   localparam int unsigned PaBits = Cfg.pa_bits;
-  localparam int unsigned NumErrors = 4;
+  localparam int unsigned NumErrors = 6;
 
   // RESET
   logic rst_n;
@@ -86,6 +87,9 @@ module dz_l1_cache #(
 
   // CONTROL REGISTERS
   logic                                          evict_notify;
+  logic                                          scrub_enable;
+  logic                                          ecc_correct;
+  logic     [                  23:0]             scrub_interval;
   logic     [                   7:0]             lr_window;
   logic                                          flush_start;
   logic                                          flush_invalidate;
@@ -124,10 +128,10 @@ module dz_l1_cache #(
       .apb_req_i            (apb_req_i),
       .apb_rsp_o            (apb_rsp),
       .prefetch_enable_o    (),
-      .scrub_enable_o       (),
-      .ecc_correct_enable_o (),
+      .scrub_enable_o       (scrub_enable),
+      .ecc_correct_enable_o (ecc_correct),
       .evict_notify_enable_o(evict_notify),
-      .scrub_interval_o     (),
+      .scrub_interval_o     (scrub_interval),
       .pf_streams_o         (),
       .pf_degree_o          (),
       .pf_distance_o        (),
@@ -286,11 +290,24 @@ module dz_l1_cache #(
   logic      [   Ways-1:0][TagBits-1:0] lt_rd_tag;
   dz_state_e [   Ways-1:0]              lt_rd_state;
   logic      [   Ways-1:0]              lt_rd_ue;
+  logic      [   Ways-1:0]              lt_rd_ce;
+  logic      [   Ways-1:0][TagSynBits-1:0] lt_rd_syndrome;
+  logic                                 lp_tag_rd_en;
+  logic      [SetBits-1:0]              lp_tag_rd_set;
+  logic                                 alt_rd_en;
+  logic      [SetBits-1:0]              alt_rd_set;
   logic                                 mt_rd_en;
   logic      [SetBits-1:0]              mt_rd_set;
   logic      [   Ways-1:0][TagBits-1:0] mt_rd_tag;
   dz_state_e [   Ways-1:0]              mt_rd_state;
   logic      [   Ways-1:0]              mt_rd_ue;
+  logic      [   Ways-1:0]              mt_rd_ce;
+  logic      [   Ways-1:0][TagSynBits-1:0] mt_rd_syndrome;
+
+  // A repair in main-pipe stage 1 borrows the load tag copy's read port, and the load pipe
+  // replays the load that lost it, as it does for a lost data bank
+  assign lt_rd_en  = lp_tag_rd_en || alt_rd_en;
+  assign lt_rd_set = alt_rd_en ? alt_rd_set : lp_tag_rd_set;
   logic                                 tag_wr_en;
   logic      [SetBits-1:0]              tag_wr_set;
   logic      [   Ways-1:0]              tag_wr_mask;
@@ -319,9 +336,9 @@ module dz_l1_cache #(
       .rd_tag_o     (lt_rd_tag),
       .rd_state_o   (lt_rd_state),
       .rd_dir_o     (),
-      .rd_ce_o      (),
+      .rd_ce_o      (lt_rd_ce),
       .rd_ue_o      (lt_rd_ue),
-      .rd_syndrome_o(),
+      .rd_syndrome_o(lt_rd_syndrome),
       .wr_en_i      (tag_wr_en),
       .wr_set_i     (tag_wr_set),
       .wr_way_mask_i(tag_wr_mask),
@@ -340,9 +357,9 @@ module dz_l1_cache #(
       .rd_tag_o     (mt_rd_tag),
       .rd_state_o   (mt_rd_state),
       .rd_dir_o     (),
-      .rd_ce_o      (),
+      .rd_ce_o      (mt_rd_ce),
       .rd_ue_o      (mt_rd_ue),
-      .rd_syndrome_o(),
+      .rd_syndrome_o(mt_rd_syndrome),
       .wr_en_i      (tag_wr_en),
       .wr_set_i     (tag_wr_set),
       .wr_way_mask_i(tag_wr_mask),
@@ -392,6 +409,7 @@ module dz_l1_cache #(
   logic [   Banks-1:0]               mp_rd_banks;
   logic [   Banks-1:0][WordBits-1:0] mp_rd_data;
   logic [   Banks-1:0][EccWords-1:0] mp_rd_poison;
+  logic [   Banks-1:0][EccWords-1:0][7:0] mp_rd_syndrome;
   logic                              mp_wr_valid;
   logic [ SetBits-1:0]               mp_wr_set;
   logic [ WayBits-1:0]               mp_wr_way;
@@ -429,7 +447,7 @@ module dz_l1_cache #(
       .mp_rd_ce_o       (),
       .mp_rd_ue_o       (),
       .mp_rd_poison_o   (mp_rd_poison),
-      .mp_rd_syndrome_o (),
+      .mp_rd_syndrome_o (mp_rd_syndrome),
       .mp_wr_valid_i    (mp_wr_valid),
       .mp_wr_set_i      (mp_wr_set),
       .mp_wr_way_i      (mp_wr_way),
@@ -1080,7 +1098,9 @@ module dz_l1_cache #(
   logic    [ SetBits-1:0] lp_touch_set;
   logic    [ WayBits-1:0] lp_touch_way;
   logic                   lp_ecc_valid;
-  logic                   lp_ecc_ue;
+  logic                   lp_repair_valid;
+  logic    [ SetBits-1:0] lp_repair_set;
+  logic    [ WayBits-1:0] lp_repair_way;
   logic    [  PaBits-1:0] lp_ecc_addr;
   logic    [ CoreTag-1:0] lp_rsp_tag;
   logic    [WordBits-1:0] lp_rsp_data;
@@ -1108,12 +1128,12 @@ module dz_l1_cache #(
       .bubble_i           (bubble),
       .zero_valid_i       ({zero_mt_valid, zero_slot_valid}),
       .zero_line_i        ({mt_active_line, zero_slot_line}),
-      .tag_rd_en_o        (lt_rd_en),
-      .tag_rd_set_o       (lt_rd_set),
+      .tag_rd_en_o        (lp_tag_rd_en),
+      .tag_rd_set_o       (lp_tag_rd_set),
       .data_rd_en_o       (ld_rd_en),
       .data_rd_set_o      (ld_rd_set),
       .data_rd_bank_o     (ld_rd_bank),
-      .data_rd_gnt_i      (ld_rd_gnt),
+      .data_rd_gnt_i      (ld_rd_gnt && !alt_rd_en),
       .smb_lk_line_o      (smb_lk_line),
       .smb_lk_bank_o      (smb_lk_bank),
       .smb_lk_mask_i      (smb_lk_mask),
@@ -1124,6 +1144,7 @@ module dz_l1_cache #(
       .tag_rd_tag_i       (lt_rd_tag),
       .tag_rd_state_i     (lt_rd_state),
       .tag_rd_ue_i        (lt_rd_ue),
+      .tag_rd_ce_i        (lt_rd_ce),
       .data_rd_data_i     (ld_rd_data),
       .data_rd_ce_i       (ld_rd_ce),
       .data_rd_poison_i   (ld_rd_poison),
@@ -1151,8 +1172,10 @@ module dz_l1_cache #(
       .rsp_data_o         (lp_rsp_data),
       .rsp_err_o          (lp_rsp_err),
       .ecc_valid_o        (lp_ecc_valid),
-      .ecc_ue_o           (lp_ecc_ue),
       .ecc_addr_o         (lp_ecc_addr),
+      .repair_valid_o     (lp_repair_valid),
+      .repair_set_o       (lp_repair_set),
+      .repair_way_o       (lp_repair_way),
       .busy_o             ()
   );
 
@@ -1311,6 +1334,42 @@ module dz_l1_cache #(
       .cmo_busy_o              (cmo_busy)
   );
 
+  // REPAIRS AND SCRUB
+  logic                     scrub_valid;
+  logic                     scrub_ready;
+  logic     [SetBits-1:0]   scrub_set;
+  logic     [WayBits-1:0]   scrub_way;
+  logic                     scrub_demand;
+  logic     [        2:0]   scrub_source;
+  logic                     mp_repair_valid;
+  logic     [SetBits-1:0]   mp_repair_set;
+  logic     [WayBits-1:0]   mp_repair_way;
+  logic     [        2:0]   mp_repair_source;
+  logic     [        1:0]   mp_err_valid;
+  logic     [1:0][     2:0] mp_err_class;
+  logic     [1:0][     2:0] mp_err_source;
+  logic     [1:0][PaBits-1:0] mp_err_addr;
+  logic     [1:0][    15:0] mp_err_syndrome;
+
+  dz_data_scrub #(
+      .Cfg(Cfg)
+  ) u_scrub (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .enable_i       (scrub_enable),
+      .interval_i     (scrub_interval),
+      .repair_valid_i ({mp_repair_valid, lp_repair_valid}),
+      .repair_set_i   ({mp_repair_set, lp_repair_set}),
+      .repair_way_i   ({mp_repair_way, lp_repair_way}),
+      .repair_source_i({mp_repair_source, DzSrcLoad}),
+      .req_valid_o    (scrub_valid),
+      .req_ready_i    (scrub_ready),
+      .req_set_o      (scrub_set),
+      .req_way_o      (scrub_way),
+      .req_demand_o   (scrub_demand),
+      .req_source_o   (scrub_source)
+  );
+
   // MAIN PIPE
   dz_pipe_main #(
       .Cfg(Cfg)
@@ -1403,6 +1462,15 @@ module dz_l1_cache #(
       .tag_rd_tag_i       (mt_rd_tag),
       .tag_rd_state_i     (mt_rd_state),
       .tag_rd_ue_i        (mt_rd_ue),
+      .tag_rd_ce_i        (mt_rd_ce),
+      .tag_rd_syndrome_i  (mt_rd_syndrome),
+      .alt_rd_en_o        (alt_rd_en),
+      .alt_rd_set_o       (alt_rd_set),
+      .alt_rd_tag_i       (lt_rd_tag),
+      .alt_rd_state_i     (lt_rd_state),
+      .alt_rd_ce_i        (lt_rd_ce),
+      .alt_rd_ue_i        (lt_rd_ue),
+      .alt_rd_syndrome_i  (lt_rd_syndrome),
       .tag_wr_en_o        (mp_tag_wr_en),
       .tag_wr_set_o       (mp_tag_wr_set),
       .tag_wr_way_mask_o  (mp_tag_wr_mask),
@@ -1420,6 +1488,8 @@ module dz_l1_cache #(
       .data_rd_bank_mask_o(mp_rd_banks),
       .data_rd_data_i     (mp_rd_data),
       .data_rd_poison_i   (mp_rd_poison),
+      .data_rd_syndrome_i (mp_rd_syndrome),
+      .ecc_correct_i      (ecc_correct),
       .data_wr_valid_o    (mp_wr_valid),
       .data_wr_set_o      (mp_wr_set),
       .data_wr_way_o      (mp_wr_way),
@@ -1477,11 +1547,26 @@ module dz_l1_cache #(
       .rack_line_o        (rack_line),
       .rack_pend_line_o   (rack_pend_line),
       .rack_pend_hit_i    (rack_pend_hit),
+      .scrub_valid_i      (scrub_valid),
+      .scrub_ready_o      (scrub_ready),
+      .scrub_set_i        (scrub_set),
+      .scrub_way_i        (scrub_way),
+      .scrub_demand_i     (scrub_demand),
+      .scrub_source_i     (scrub_source),
+      .repair_valid_o     (mp_repair_valid),
+      .repair_set_o       (mp_repair_set),
+      .repair_way_o       (mp_repair_way),
+      .repair_source_o    (mp_repair_source),
+      .err_valid_o        (mp_err_valid),
+      .err_class_o        (mp_err_class),
+      .err_source_o       (mp_err_source),
+      .err_addr_o         (mp_err_addr),
+      .err_syndrome_o     (mp_err_syndrome),
       .busy_o             ()
   );
 
   // ERROR EVENTS
-  // Classes follow the register map: 0 CE data, 1 UE data, 4 bus read, 5 bus write.
+  // Array errors are logged by the main pipe's repairs, poisoned answers by both pipes
   localparam logic [PaBits-1:0] OffsetZero = '0;
 
   always_comb begin
@@ -1492,26 +1577,34 @@ module dz_l1_cache #(
     err_syndrome = '0;
 
     err_valid[0] = lp_ecc_valid;
-    err_class[0] = lp_ecc_ue ? 3'd1 : 3'd0;
-    err_source[0] = 3'd0;
+    err_class[0] = DzErrPoison;
+    err_source[0] = DzSrcLoad;
     err_addr[0] = lp_ecc_addr;
 
-    err_valid[1] = smb_drop_valid || (mshr_done_valid && mshr_done_err);
-    err_class[1] = 3'd4;
-    err_source[1] = 3'd1;
-    err_addr[1] = {
+    for (int unsigned port = 0; port < 2; port++) begin
+      err_valid[1+port] = mp_err_valid[port];
+      err_class[1+port] = mp_err_class[port];
+      err_source[1+port] = mp_err_source[port];
+      err_addr[1+port] = mp_err_addr[port];
+      err_syndrome[1+port] = mp_err_syndrome[port];
+    end
+
+    err_valid[3] = smb_drop_valid || (mshr_done_valid && mshr_done_err);
+    err_class[3] = DzErrBusRead;
+    err_source[3] = DzSrcFill;
+    err_addr[3] = {
       smb_drop_valid ? smb_drop_line : mshr_done_line, OffsetZero[dz_offset_bits(Cfg)-1:0]
     };
 
-    err_valid[2] = ev_done_valid && ev_done_err;
-    err_class[2] = 3'd5;
-    err_source[2] = 3'd2;
-    err_addr[2] = {ev_done_line, OffsetZero[dz_offset_bits(Cfg)-1:0]};
+    err_valid[4] = ev_done_valid && ev_done_err;
+    err_class[4] = DzErrBusWrite;
+    err_source[4] = DzSrcWriteback;
+    err_addr[4] = {ev_done_line, OffsetZero[dz_offset_bits(Cfg)-1:0]};
 
-    err_valid[3] = byp_rd_err || byp_wr_err;
-    err_class[3] = byp_wr_err ? 3'd5 : 3'd4;
-    err_source[3] = 3'd3;
-    err_addr[3] = byp_wr_err ? byp_wr_err_addr : byp_rd_err_addr;
+    err_valid[5] = byp_rd_err || byp_wr_err;
+    err_class[5] = byp_wr_err ? DzErrBusWrite : DzErrBusRead;
+    err_source[5] = byp_wr_err ? DzSrcStore : DzSrcLoad;
+    err_addr[5] = byp_wr_err ? byp_wr_err_addr : byp_rd_err_addr;
   end
 
   // ASSERTIONS

@@ -22,6 +22,8 @@ module tb_data_scrub #(
   logic [        1:0] repair_valid;
   logic [1:0][IdxBits-1:0] repair_set;
   logic [1:0][WayBits-1:0] repair_way;
+  logic [1:0][        2:0] repair_source;
+  logic [        2:0] req_source;
 
   dz_data_scrub #(
       .Cfg(Cfg)
@@ -33,11 +35,13 @@ module tb_data_scrub #(
       .repair_valid_i(repair_valid),
       .repair_set_i  (repair_set),
       .repair_way_i  (repair_way),
+      .repair_source_i(repair_source),
       .req_valid_o(req_valid),
       .req_ready_i(req_ready),
       .req_set_o  (req_set),
       .req_way_o  (req_way),
-      .req_demand_o(req_demand)
+      .req_demand_o(req_demand),
+      .req_source_o(req_source)
   );
 
   int errors;
@@ -53,6 +57,7 @@ module tb_data_scrub #(
   typedef struct {
     int set;
     int way;
+    int source;
   } repair_t;
   repair_t model_q[$];
 
@@ -76,6 +81,7 @@ module tb_data_scrub #(
     logic [IdxBits-1:0] set_before;
     logic [WayBits-1:0] way_before;
     logic demand_before;
+    logic [2:0] source_before;
     repair_t queued[$];
     @(negedge clk);
     #1;
@@ -91,9 +97,10 @@ module tb_data_scrub #(
       check($sformatf("repair of set %0d way %0d, expected set %0d way %0d", req_set, req_way,
                       model_q[0].set, model_q[0].way),
             (model_q.size() != 0) && (32'(req_set) == model_q[0].set) &&
-            (32'(req_way) == model_q[0].way));
+            (32'(req_way) == model_q[0].way) && (32'(req_source) == model_q[0].source));
       repairs_taken++;
     end else if (taken) begin
+      check("timed scrub without the scrub source", req_source == 3'd3);
       check(
           $sformatf(
           "scrubbed set %0d way %0d, expected set %0d way %0d", req_set, req_way, next_set, next_way
@@ -111,8 +118,10 @@ module tb_data_scrub #(
     for (int port = 0; port < 2; port++) begin
       if (repair_valid[port] && !model_has(int'(repair_set[port]), int'(repair_way[port])) &&
           queued.size() < 4) begin
-        model_q.push_back('{set: int'(repair_set[port]), way: int'(repair_way[port])});
-        queued.push_back('{set: int'(repair_set[port]), way: int'(repair_way[port])});
+        model_q.push_back('{set: int'(repair_set[port]), way: int'(repair_way[port]),
+                            source: int'(repair_source[port])});
+        queued.push_back('{set: int'(repair_set[port]), way: int'(repair_way[port]),
+                           source: int'(repair_source[port])});
       end
     end
     if (taken && req_demand && model_q.size() != 0) void'(model_q.pop_front());
@@ -120,6 +129,7 @@ module tb_data_scrub #(
     set_before    = req_set;
     way_before    = req_way;
     demand_before = req_demand;
+    source_before = req_source;
     held_timed    = req_valid && !req_ready && !req_demand;
     @(posedge clk);
     #1;
@@ -127,7 +137,7 @@ module tb_data_scrub #(
     if (valid_before && !taken) begin
       check("request dropped before it was taken", req_valid);
       check("request changed while stalled", (req_set == set_before) && (req_way == way_before) &&
-            (req_demand == demand_before));
+            (req_demand == demand_before) && (req_source == source_before));
     end
   endtask
 
@@ -150,6 +160,7 @@ module tb_data_scrub #(
     repair_valid = '0;
     repair_set = '0;
     repair_way = '0;
+    repair_source = '0;
     rst_n     = 1'b0;
     enable    = 1'b0;
     interval  = 24'd4;
@@ -219,6 +230,7 @@ module tb_data_scrub #(
         repair_valid[port] = ($urandom_range(0, 2) == 0);
         repair_set[port]   = IdxBits'($urandom_range(0, 2));
         repair_way[port]   = WayBits'($urandom_range(0, (Ways > 2) ? 2 : Ways - 1));
+        repair_source[port] = 3'($urandom_range(0, 7));
       end
       if ($urandom_range(0, 255) == 0) enable = !enable;
       step(taken);

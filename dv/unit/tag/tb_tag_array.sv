@@ -128,7 +128,7 @@ module tb_tag_array #(
   endfunction
 
   function automatic dz_pkg::dz_state_e random_state();
-    return dz_pkg::dz_state_e'($urandom_range(0, 5));
+    return dz_pkg::dz_state_e'($urandom_range(0, 6));
   endfunction
 
   function automatic logic [WordBits-1:0] random_flips(int unsigned count);

@@ -533,15 +533,57 @@ A DVM Sync (first ACADDR bits 14:12 equal to 100) is forwarded like any message.
 Errors and ECC
 ==============
 
-Data is protected by SECDED over every 64 bits, and each tag entry (tag, state and directory bits) by one SECDED code.
+Data is protected by SECDED over every 64 bits, and each tag entry (tag, state and directory bits) by one SECDED code. The L1 keeps two copies of the tag array, one read by loads and one by the main pipe, and writes both.
 
-- A single-bit error in data or a tag is corrected in the returned data, written back corrected, counted in ``CE_COUNT`` and logged.
-- An uncorrectable data error in a clean line gives ``DZ_ERR_ECC`` to the request that read it, is logged and raises the interrupt. The line is invalidated, so the next access fetches it again.
-- An uncorrectable error in a dirty line puts the line in the poisoned state. It stays resident, is never chosen as a victim, answers every load, store and atomic with ``DZ_ERR_ECC``, and leaves only through a snoop as given in the snoop table, or when CBO_ZERO overwrites it. A flush by address or by set and way returns ``DZ_ERR_ECC`` (or sets the error status for the whole-cache flush) and leaves it poisoned. A partial store never makes a poisoned word good.
-- An uncorrectable L1 tag is repaired from the other tag copy when that copy is good. Otherwise the way is poisoned, and every miss in that set is answered with ``DZ_ERR_ECC`` until a flush clears the way.
-- R errors (SLVERR, DECERR) on a line fill install nothing and answer every merged request with ``DZ_ERR_BUS``. A posted store whose fill failed is dropped and logged as a bus error. A fill answered with PassDirty and an error installs the line poisoned, and a waiting partial store to it is dropped and logged the same way. B errors on WriteBack, WriteClean and NC writes are logged and raise the interrupt.
+Array errors are handled by one main-pipe operation, the repair. It reads both tag copies of one set and way and, when the way holds a valid line, the whole line. An access that meets an error in a tag entry or in a word it reads does not log the error itself. It posts a repair of that set and way and goes on as given below. The background scrubber issues the same repair for every set and way in turn, one every ``SCRUB_INTERVAL`` cycles while ``CTRL.SCRUB_EN`` is set, starting at set 0, way 0, ways first. Posted repairs run before other main-pipe work except fill installs, and the timed scrub runs only when the main pipe has nothing else to do. A way reserved for a fill is left alone.
 
-The background scrubber reads one set and way every ``SCRUB_INTERVAL`` cycles when scrubbing is enabled, and corrects it as above.
+.. list-table:: What a repair finds and does
+   :header-rows: 1
+
+   * - Found
+     - Action
+     - Logged
+   * - correctable tag in either copy
+     - both copies rewritten with the corrected entry
+     - CE_TAG
+   * - uncorrectable tag in one copy
+     - both copies rewritten from the other copy
+     - UE_TAG
+   * - uncorrectable tag in both copies
+     - the way is poisoned with its tag lost
+     - UE_TAG
+   * - correctable data and no uncorrectable word
+     - the corrected line is written back when ``CTRL.ECC_CORR_EN`` is set
+     - CE_DATA
+   * - uncorrectable data in a clean line
+     - the line is invalidated
+     - UE_DATA
+   * - uncorrectable data in a dirty line
+     - the line becomes poisoned
+     - UE_DATA
+
+A repair logs at most one tag event and one data event. The data event names the first uncorrectable word of the line, or else the first correctable one, so a line with several correctable words counts once in ``CE_COUNT``. The source in the log is that of the access that posted the repair (3 for the scrubber, 5 for a victim read). The register map gives the fields of the log.
+
+Accesses that meet an error:
+
+- A load that reads a correctable word is answered on time with the corrected data.
+- A load that reads an uncorrectable word of a line that is not poisoned is not answered until the repair has run. A clean line is then fetched again, and the load is answered with that data and no error. A dirty line is then poisoned, and the load is answered with ``DZ_ERR_ECC``.
+- A store drain, atomic, CBO, whole-cache flush or victim read that finds an error in a line that is not poisoned has no effect and is retried after its repair. When ``CTRL.ECC_CORR_EN`` is clear, only uncorrectable words do this.
+- A snoop that reads an uncorrectable word sets CRRESP.Error and transfers the data, as the snoop table gives, and posts a repair.
+- An access that meets an uncorrectable tag entry in its set waits for the repair of that way.
+
+A poisoned line stays resident and is never chosen as a victim. Every load, atomic and SC to it is answered with ``DZ_ERR_ECC``, a CBO clean, flush or invalidate of it returns ``DZ_ERR_ECC``, and the whole-cache flush leaves it in place. Each of these accesses logs POISON. A posted store drained into it writes its bytes, but a partly written 64-bit word stays uncorrectable, and the drain logs POISON. A snoop answers as the snoop table gives and logs POISON. Only CBO_ZERO, which writes the whole line, makes it good again.
+
+A way whose tag was lost in both copies is never a victim and never hits. Any access that misses in its set is answered with ``DZ_ERR_ECC`` (a posted store is dropped) and logs POISON, because the lost line may have been the one requested, and dirty. Either form of the whole-cache flush frees such a way and logs POISON. A set whose ways are all poisoned answers an access that misses in it the same way instead of making it wait.
+
+Bus errors:
+
+- R errors (SLVERR, DECERR) on a line fill install nothing and answer every merged request with ``DZ_ERR_BUS``. A posted store whose fill failed is dropped and logged as a bus error. A fill answered with PassDirty and an error installs the line poisoned, and a waiting partial store to it is dropped and logged the same way.
+- B errors on WriteBack, WriteClean and NC writes are logged.
+
+When ``CTRL.ECC_CORR_EN`` is clear, returned data is still corrected, but repairs write no corrected line back. The error stays in the array, and each access and scrub that meets it logs it again. Uncorrectable errors are handled as above in both settings.
+
+The repair operation and the scrubber are built in the L1 only. The known issues list what differs in the L2.
 
 Reset
 =====

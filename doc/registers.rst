@@ -101,11 +101,11 @@ Control and status
    * - 2
      - SCRUB_EN
      - 0
-     - background scrubber runs at SCRUB_INTERVAL
+     - the background scrubber repairs one set and way every SCRUB_INTERVAL cycles
    * - 3
      - ECC_CORR_EN
      - 1
-     - correctable errors are corrected in returned data and written back. When 0 they are still detected, counted and logged
+     - repairs write corrected lines back. When 0, returned data is still corrected, but a correctable error stays in the array and is logged again at each access
    * - 4
      - EVICT_EN
      - 1
@@ -127,7 +127,7 @@ Control and status
      - the reset sweep has finished and the core or inner port accepts requests
    * - 1
      - FLUSH_BUSY
-     - a whole-cache flush is running
+     - a whole-cache flush has been started and has not completed
 
 .. list-table:: FLUSH (0x008)
    :header-rows: 1
@@ -143,12 +143,12 @@ Control and status
      - INVALIDATE
      - mode of the flush started by the same write: 0 cleans dirty lines and keeps them, 1 cleans and invalidates every line. Reads back the mode of the last flush started
 
-Software starts a flush by writing START, then polls FLUSH_BUSY until it is clear. The flush is complete when every resulting write has its B response.
+Software starts a flush by writing START, then polls FLUSH_BUSY until it is clear. FLUSH_BUSY reads 1 from the cycle after the write of START. A start written while a CBO or fence is being performed waits for it, and CBOs and fences from the core wait while the flush runs. The flush visits every set and way once, in set order and ways first. It writes back each dirty line with WriteClean (INVALIDATE 0) or WriteBack (INVALIDATE 1), and with INVALIDATE 1 it invalidates every valid line. It completes when every set and way has been visited and every write it issued has its B response. A poisoned line stays and logs POISON with source 6. Core and snoop traffic goes on during the flush, and lines brought in behind the walk stay in the cache.
 
 Error log
 ---------
 
-Every error event from the cache carries a class, a source, a physical address and a syndrome. Its class bit is set in ERR_STATUS. When the log is empty, the event is also captured in ERR_ADDR_LO, ERR_ADDR_HI, ERR_SYNDROME and ERR_TYPE, and ERR_TYPE.VALID is set. When the log is already full, or when several events arrive in one cycle, the events not captured set OVERFLOW instead. Of several events in one cycle, the one on the lowest-numbered error input is captured. The log is freed when software clears the last set bit of ERR_STATUS. An event in the same cycle as that clear is captured, and it sets its own status bit.
+Every error event from the cache carries a class, a source, a physical address and a syndrome. The specification's Errors and ECC section says which event each error produces. Its class bit is set in ERR_STATUS. When the log is empty, the event is also captured in ERR_ADDR_LO, ERR_ADDR_HI, ERR_SYNDROME and ERR_TYPE, and ERR_TYPE.VALID is set. When the log is already full, or when several events arrive in one cycle, the events not captured set OVERFLOW instead. Of several events in one cycle, the one on the lowest-numbered error input is captured. The log is freed when software clears the last set bit of ERR_STATUS. An event in the same cycle as that clear is captured, and it sets its own status bit.
 
 The log registers read as zero while the log is empty. Correctable events (CE_DATA and CE_TAG) also increment CE_COUNT, which stops at 0xFFFF.
 
@@ -196,12 +196,32 @@ The log registers read as zero while the log is empty. Correctable events (CE_DA
      - ERR_STATUS bit number of the logged error (0 to 6)
    * - 6:4
      - SOURCE
-     - 0 load, 1 store or atomic, 2 snoop, 3 scrub, 4 line fill, 5 writeback, 6 maintenance, 7 inner port
+     - 0 load (NC and device loads too), 1 store drain, atomic or NC store, 2 snoop, 3 scrubber, 4 line fill (a posted store dropped after its fill failed too), 5 writeback or victim read, 6 CBO or whole-cache flush, 7 inner port
    * - 31
      - VALID
      - the log holds an error
 
-ERR_ADDR_HI holds address bits 55:32 in its bits 23:0. Bits above the configured physical address width read as zero. ERR_SYNDROME holds the syndrome in bits 15:0. It is zero for bus errors.
+ERR_ADDR_HI holds address bits 55:32 in its bits 23:0. Bits above the configured physical address width read as zero.
+
+.. list-table:: Address and syndrome of each class
+   :header-rows: 1
+   :widths: 25 40 35
+
+   * - Class
+     - ERR_ADDR
+     - ERR_SYNDROME
+   * - CE_DATA, UE_DATA
+     - byte address of the logged 64-bit word (8-byte aligned)
+     - bits 7:0 hold the SECDED syndrome of that word
+   * - CE_TAG, UE_TAG
+     - line address from the good tag copy. When both copies failed, the set index with the tag bits zero
+     - the syndrome of the failing copy (the main-pipe copy first) in the low bits
+   * - BUS_READ, BUS_WRITE
+     - address of the failed line or NC transfer
+     - zero
+   * - POISON
+     - line address of the access (for a load, its byte address)
+     - zero
 
 The interrupt output ``irq_o`` is a level. It is high while any ERR_STATUS bit is set together with its IRQ_EN bit, so it falls when software clears the status bits or their enables.
 
@@ -221,7 +241,7 @@ Scrubber, prefetcher and LR window
      - 23:0
      - INTERVAL
      - 4096
-     - cycles between scrub operations
+     - cycles from one timed scrub to the next. A scrub waits while the main pipe has other work, and 0 and 1 both mean every cycle
    * - PF_CTRL
      - 4:0
      - STREAMS

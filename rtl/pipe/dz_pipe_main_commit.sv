@@ -426,7 +426,7 @@ module dz_pipe_main_commit #(
     err_addr_o[0]     = s3_line_addr;
     err_syndrome_o[0] = 16'(s3_dec_q.err_syndrome);
     err_valid_o[1]    = s3_valid_i && s3_dec_q.scrub && (s3_ue || s3_ce);
-    err_class_o[1]    = s3_ue ? DzErrUeData : DzErrCeData;
+    err_class_o[1]    = s3_ue ? DZ_EC_UE_DATA : DZ_EC_CE_DATA;
     err_source_o[1]   = s3_dec_q.err_source;
     err_addr_o[1]     = s3_line_addr | (PaBits'(s3_err_word) << 3);
     err_syndrome_o[1] = 16'(s3_syndromes[s3_err_word]);

@@ -366,12 +366,12 @@ module dz_pipe_main_decide #(
 
   function automatic logic [2:0] op_source(dz_mp_op_e op);
     case (op)
-      DZ_MP_LOAD:                             return DzSrcLoad;
-      DZ_MP_SNOOP:                            return DzSrcSnoop;
-      DZ_MP_DRAIN, DZ_MP_AMO_RD, DZ_MP_AMO_WR: return DzSrcStore;
-      DZ_MP_CBO, DZ_MP_FLUSH:                 return DzSrcMaint;
-      DZ_MP_INSTALL:                          return DzSrcFill;
-      default:                                return DzSrcScrub;
+      DZ_MP_LOAD:                             return DZ_ES_LOAD;
+      DZ_MP_SNOOP:                            return DZ_ES_SNOOP;
+      DZ_MP_DRAIN, DZ_MP_AMO_RD, DZ_MP_AMO_WR: return DZ_ES_STORE;
+      DZ_MP_CBO, DZ_MP_FLUSH:                 return DZ_ES_MAINT;
+      DZ_MP_INSTALL:                          return DZ_ES_FILL;
+      default:                                return DZ_ES_SCRUB;
     endcase
   endfunction
 
@@ -432,7 +432,7 @@ module dz_pipe_main_decide #(
     end else if (s2_poisoned_set) begin
       dec.rsp_kind  = DZ_SR_ERROR;
       dec.err_valid = 1'b1;
-      dec.err_class = DzErrPoison;
+      dec.err_class = DZ_EC_POISON;
     end else if (!s2_victim_any || ((s2_victim_state != DZ_STATE_I) && !s2_ev_free)) begin
       dec.rsp_kind = DZ_SR_RETRY;
       dec.wait_way = 1'b1;
@@ -458,7 +458,7 @@ module dz_pipe_main_decide #(
         dec.resv_clear = resv_valid_i && ({s2_tags[s2_victim_way], s2_set} == resv_line_i);
         // A dirty victim that reads uncorrectable stays and is poisoned by its repair
         dec.ue_cancel  = dz_state_dirty(s2_victim_state);
-        dec.err_source = DzSrcWriteback;
+        dec.err_source = DZ_ES_WRITEBACK;
       end
     end
     return dec;
@@ -514,7 +514,7 @@ module dz_pipe_main_decide #(
       dec.tag_value    = '0;
       dec.tag_state    = DZ_STATE_PT;
       dec.err_valid    = 1'b1;
-      dec.err_class    = DzErrUeTag;
+      dec.err_class    = DZ_EC_UE_TAG;
       dec.err_syndrome = 8'(tag_rd_syndrome_i[way]);
     end else begin
       dec.tag_value = tag;
@@ -522,10 +522,10 @@ module dz_pipe_main_decide #(
       dec.tag_wr    = s2_ue[way] || s2_alt_ue[way] || s2_ce[way] || s2_alt_ce[way];
       dec.err_valid = dec.tag_wr;
       if (s2_ue[way] || s2_alt_ue[way]) begin
-        dec.err_class    = DzErrUeTag;
+        dec.err_class    = DZ_EC_UE_TAG;
         dec.err_syndrome = s2_ue[way] ? 8'(tag_rd_syndrome_i[way]) : 8'(alt_rd_syndrome_i[way]);
       end else begin
-        dec.err_class    = DzErrCeTag;
+        dec.err_class    = DZ_EC_CE_TAG;
         dec.err_syndrome = s2_ce[way] ? 8'(tag_rd_syndrome_i[way]) : 8'(alt_rd_syndrome_i[way]);
       end
       if ((state != DZ_STATE_I) && (state != DZ_STATE_PD) && (state != DZ_STATE_PT)) begin
@@ -639,7 +639,7 @@ module dz_pipe_main_decide #(
           s2_dec.resv_clear = resv_valid_i && (resv_line_i == s2_op_i.line) &&
               !dz_state_unique(s2_snp_state);
           s2_dec.err_valid = (s2_hit_state == DZ_STATE_PD);
-          s2_dec.err_class = DzErrPoison;
+          s2_dec.err_class = DZ_EC_POISON;
           // An invalidated Shared copy under a pending upgrade must be fetched again
           if (s2_mshr_hit_q && (s2_snp_state == DZ_STATE_I)) begin
             s2_dec.mshr_cmd = 1'b1;
@@ -691,7 +691,7 @@ module dz_pipe_main_decide #(
           s2_dec.data_rd   = 1'b1;
           s2_dec.ue_cancel = (s2_hit_state != DZ_STATE_PD);
           s2_dec.err_valid = (s2_hit_state == DZ_STATE_PD);
-          s2_dec.err_class = DzErrPoison;
+          s2_dec.err_class = DZ_EC_POISON;
           if (s2_op_i.op == DZ_MP_DRAIN) begin
             s2_dec.data_banks = s2_store_banks;
           end else begin
@@ -743,7 +743,7 @@ module dz_pipe_main_decide #(
           // A poisoned line is never written back as good data; it stays and reports
           s2_dec.rsp_kind  = DZ_SR_ERROR;
           s2_dec.err_valid = 1'b1;
-          s2_dec.err_class = DzErrPoison;
+          s2_dec.err_class = DZ_EC_POISON;
         end else if (s2_hit && dz_state_dirty(s2_hit_state)) begin
           if (!s2_ev_free) begin
             s2_dec.rsp_kind = DZ_SR_RETRY;
@@ -776,7 +776,7 @@ module dz_pipe_main_decide #(
         if (s2_states[s2_op_i.way] == DZ_STATE_PD) begin
           s2_dec.rsp_kind  = DZ_SR_ERROR;
           s2_dec.err_valid = 1'b1;
-          s2_dec.err_class = DzErrPoison;
+          s2_dec.err_class = DZ_EC_POISON;
         end else if (s2_states[s2_op_i.way] == DZ_STATE_PT) begin
           // Either form of the flush frees a way whose tag was lost
           s2_dec.tag_wr    = 1'b1;
@@ -784,7 +784,7 @@ module dz_pipe_main_decide #(
           s2_dec.tag_value = '0;
           s2_dec.tag_state = DZ_STATE_I;
           s2_dec.err_valid = 1'b1;
-          s2_dec.err_class = DzErrPoison;
+          s2_dec.err_class = DZ_EC_POISON;
         end else if (dz_state_dirty(s2_states[s2_op_i.way])) begin
           if (!s2_ev_free) begin
             s2_dec.rsp_kind = DZ_SR_RETRY;

@@ -27,22 +27,27 @@ package dz_pipe_pkg;
     DZ_MP_SCRUB   = 4'd11  // repair or background scrub of one set and way
   } dz_mp_op_e;
 
-  // ERROR LOG CLASSES (ERR_STATUS bits) AND SOURCES (ERR_TYPE.SOURCE)
-  localparam logic [2:0] DzErrCeData = 3'd0;
-  localparam logic [2:0] DzErrUeData = 3'd1;
-  localparam logic [2:0] DzErrCeTag = 3'd2;
-  localparam logic [2:0] DzErrUeTag = 3'd3;
-  localparam logic [2:0] DzErrBusRead = 3'd4;
-  localparam logic [2:0] DzErrBusWrite = 3'd5;
-  localparam logic [2:0] DzErrPoison = 3'd6;
+  // ERROR LOG CLASSES (ERR_STATUS BITS) AND SOURCES (ERR_TYPE.SOURCE)
+  typedef enum logic [2:0] {
+    DZ_EC_CE_DATA   = 3'd0,
+    DZ_EC_UE_DATA   = 3'd1,
+    DZ_EC_CE_TAG    = 3'd2,
+    DZ_EC_UE_TAG    = 3'd3,
+    DZ_EC_BUS_READ  = 3'd4,
+    DZ_EC_BUS_WRITE = 3'd5,
+    DZ_EC_POISON    = 3'd6
+  } dz_err_class_e;
 
-  localparam logic [2:0] DzSrcLoad = 3'd0;
-  localparam logic [2:0] DzSrcStore = 3'd1;
-  localparam logic [2:0] DzSrcSnoop = 3'd2;
-  localparam logic [2:0] DzSrcScrub = 3'd3;
-  localparam logic [2:0] DzSrcFill = 3'd4;
-  localparam logic [2:0] DzSrcWriteback = 3'd5;
-  localparam logic [2:0] DzSrcMaint = 3'd6;
+  typedef enum logic [2:0] {
+    DZ_ES_LOAD      = 3'd0,
+    DZ_ES_STORE     = 3'd1,
+    DZ_ES_SNOOP     = 3'd2,
+    DZ_ES_SCRUB     = 3'd3,
+    DZ_ES_FILL      = 3'd4,
+    DZ_ES_WRITEBACK = 3'd5,
+    DZ_ES_MAINT     = 3'd6,
+    DZ_ES_INNER     = 3'd7
+  } dz_err_source_e;
 
   // RESULT OF A STORE-SIDE OPERATION (store-merge drain, atomic, maintenance)
   typedef enum logic [2:0] {

@@ -1361,7 +1361,7 @@ module dz_l1_cache #(
       .repair_valid_i ({mp_repair_valid, lp_repair_valid}),
       .repair_set_i   ({mp_repair_set, lp_repair_set}),
       .repair_way_i   ({mp_repair_way, lp_repair_way}),
-      .repair_source_i({mp_repair_source, DzSrcLoad}),
+      .repair_source_i({mp_repair_source, DZ_ES_LOAD}),
       .req_valid_o    (scrub_valid),
       .req_ready_i    (scrub_ready),
       .req_set_o      (scrub_set),
@@ -1577,8 +1577,8 @@ module dz_l1_cache #(
     err_syndrome = '0;
 
     err_valid[0] = lp_ecc_valid;
-    err_class[0] = DzErrPoison;
-    err_source[0] = DzSrcLoad;
+    err_class[0] = DZ_EC_POISON;
+    err_source[0] = DZ_ES_LOAD;
     err_addr[0] = lp_ecc_addr;
 
     for (int unsigned port = 0; port < 2; port++) begin
@@ -1590,20 +1590,20 @@ module dz_l1_cache #(
     end
 
     err_valid[3] = smb_drop_valid || (mshr_done_valid && mshr_done_err);
-    err_class[3] = DzErrBusRead;
-    err_source[3] = DzSrcFill;
+    err_class[3] = DZ_EC_BUS_READ;
+    err_source[3] = DZ_ES_FILL;
     err_addr[3] = {
       smb_drop_valid ? smb_drop_line : mshr_done_line, OffsetZero[dz_offset_bits(Cfg)-1:0]
     };
 
     err_valid[4] = ev_done_valid && ev_done_err;
-    err_class[4] = DzErrBusWrite;
-    err_source[4] = DzSrcWriteback;
+    err_class[4] = DZ_EC_BUS_WRITE;
+    err_source[4] = DZ_ES_WRITEBACK;
     err_addr[4] = {ev_done_line, OffsetZero[dz_offset_bits(Cfg)-1:0]};
 
     err_valid[5] = byp_rd_err || byp_wr_err;
-    err_class[5] = byp_wr_err ? DzErrBusWrite : DzErrBusRead;
-    err_source[5] = byp_wr_err ? DzSrcStore : DzSrcLoad;
+    err_class[5] = byp_wr_err ? DZ_EC_BUS_WRITE : DZ_EC_BUS_READ;
+    err_source[5] = byp_wr_err ? DZ_ES_STORE : DZ_ES_LOAD;
     err_addr[5] = byp_wr_err ? byp_wr_err_addr : byp_rd_err_addr;
   end
 

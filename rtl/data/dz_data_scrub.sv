@@ -24,6 +24,7 @@ module dz_data_scrub #(
     output logic [     IdxBits-1:0]              req_set_o,
     output logic [     WayBits-1:0]              req_way_o,
     output logic                                 req_demand_o,    // a repair, not the timed walk
+    output logic                                 req_urgent_o,    // a repair is waiting
     output logic [             2:0]              req_source_o
 );
 
@@ -173,6 +174,10 @@ module dz_data_scrub #(
   assign req_set_o    = select_demand ? entry_set_q[head_q] : set_q;
   assign req_way_o    = select_demand ? entry_way_q[head_q] : way_q;
   assign req_demand_o = select_demand;
+
+  // A timed request that holds the output while repairs wait is taken at repair priority, so an
+  // access retrying on an error cannot keep it and the repair behind it out
+  assign req_urgent_o = select_demand || (count_q != '0);
   assign req_source_o = select_demand ? entry_source_q[head_q] : SourceScrub;
 
   // ASSERTIONS

@@ -1366,7 +1366,8 @@ module dz_l1_cache #(
       .req_ready_i    (scrub_ready),
       .req_set_o      (scrub_set),
       .req_way_o      (scrub_way),
-      .req_demand_o   (scrub_demand),
+      .req_demand_o   (),
+      .req_urgent_o   (scrub_demand),
       .req_source_o   (scrub_source)
   );
 

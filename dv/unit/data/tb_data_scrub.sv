@@ -19,6 +19,7 @@ module tb_data_scrub #(
   logic [IdxBits-1:0] req_set;
   logic [WayBits-1:0] req_way;
   logic               req_demand;
+  logic               req_urgent;
   logic [        1:0] repair_valid;
   logic [1:0][IdxBits-1:0] repair_set;
   logic [1:0][WayBits-1:0] repair_way;
@@ -41,6 +42,7 @@ module tb_data_scrub #(
       .req_set_o  (req_set),
       .req_way_o  (req_way),
       .req_demand_o(req_demand),
+      .req_urgent_o(req_urgent),
       .req_source_o(req_source)
   );
 
@@ -92,6 +94,7 @@ module tb_data_scrub #(
     if (model_q.size() == 0) begin
       check("repair offered with none queued", !(req_valid && req_demand));
     end
+    check("urgency differs from the queued repairs", req_urgent == (model_q.size() != 0));
     taken = req_valid && req_ready;
     if (taken && req_demand) begin
       check($sformatf("repair of set %0d way %0d, expected set %0d way %0d", req_set, req_way,

@@ -256,7 +256,7 @@ Scrubber, prefetcher and LR window
      - 23:16
      - DISTANCE
      - 4
-     - lines ahead of the demand stream
+     - strides ahead of the triggering miss for the first request (lines for a unit stride)
    * - LR_WINDOW
      - 7:0
      - WINDOW

@@ -896,7 +896,7 @@ module dz_pipe_main_decide #(
       DZ_MP_DRAIN, DZ_MP_AMO_RD, DZ_MP_AMO_WR: begin
         s2_may_read = !s2_ev_hit_q;
       end
-      DZ_MP_SNOOP, DZ_MP_CBO, DZ_MP_FLUSH: begin
+      DZ_MP_SNOOP, DZ_MP_CBO, DZ_MP_FLUSH, DZ_MP_SCRUB: begin
         s2_may_read = 1'b1;
       end
       default: begin

@@ -201,7 +201,7 @@ Paths are grouped by start and end register with bit indices removed. Every path
      - +153 to +168
      - 864
 
-At 24c61bd a drain only steps the read pointer, so the 4,712 entry flops that had 38 ps of margin are off the late path. The new failure is in the lookup: the late lookup enables chose between the load-pipe and main-pipe set matches before the youngest-entry search of each way, so the search waited for the tag compare. a58ef89 resolves both lookups from their early sets and leaves only a 2 to 1 choice and the register load on the late enables, the same depth as the index registers of the earlier run (+350 ps and up). We proved the queue of a58ef89 equivalent to that of 24c61bd with Yosys (``equiv_simple -seq 2`` and ``equiv_induct``, all 2,013 points, with the two pipes never looking up one bank in the same cycle, as the arbitration ensures). The L1 synthesis of a58ef89 was started but had not finished when this was written, so its slack is not measured yet.
+At 24c61bd a drain only steps the read pointer, so the 4,712 entry flops that had 38 ps of margin are off the late path. The new failure is in the lookup: the late lookup enables chose between the load-pipe and main-pipe set matches before the youngest-entry search of each way, so the search waited for the tag compare. a58ef89 resolves both lookups from their early sets and leaves only a 2 to 1 choice and the register load on the late enables, the same depth as the index registers of the earlier run (+350 ps and up). We proved the queue of a58ef89 equivalent to that of 24c61bd with Yosys (``equiv_simple -seq 2`` and ``equiv_induct``, all 2,013 points, with the two pipes never looking up one bank in the same cycle, as the arbitration ensures). A later ``make synth`` run, on RTL with the queues of a58ef89 and three snoop line buffers but without the drain claim of the main pipe, met 2.5 ns: 227,401 cells, worst setup slack +148 ps at WC with no failing endpoint, and hold +30.8 ps at BC. Its paths with less than 250 ps of margin all start at the main tag RAM and end at the bank queue space flag (+148 ps), the data macro enable (+188 ps), the queue count (+202 ps) and the lookup registers (+215 ps). The RTL as finally merged, with the drain claim, the ECC repair operation and one snoop line per slot, has not been synthesized.
 
 The drain decision still waits for the tag RAM, the ECC decode, the compare and the main-pipe decision in one cycle, and it reaches 96 macros. We expect it to fail after placement unless the drain is decided from registered information, for example a main-pipe claim of the banks that the operation in stage 2 may read.
 

@@ -188,7 +188,7 @@ Test time
      - about 730
      - 6
 
-A long test of 20,000 operations therefore takes 30 to 45 seconds once it runs to its end. Today almost every long test stops early at a known failure. The directed top-level tests take 0.2 to 3 seconds each. The builds dominate: build 6 alone holds one job for its 12-minute budget, so the runner starts it first, and the other four builds run beside it. A full ``make test`` has not been timed: on this machine the load rose to 40 to 60 while we tried, and four testbench builds side by side then took more than 40 minutes each, so the figure would say nothing about the suite.
+A long test of 20,000 operations therefore takes 30 to 45 seconds once it runs to its end. Today almost every long test stops early at a known failure. The directed top-level tests take 0.2 to 3 seconds each. The builds dominate: build 6 alone holds one job for its 12-minute budget, so the runner starts it first, and the other four builds run beside it. A full ``make test`` has not been timed on its own. One run of ``.ci/run`` in a fresh clone took 51 minutes of wall clock on this machine with a second ``.ci/run`` beside it, of which ``make mutants`` took 14 minutes (18 in the run beside it), because the row caught by ``feat_replay_err`` builds a whole top-level testbench. That is past the half-hour aim, and the budget is not met until the run is measured without the second run.
 
 Cover points
 ============

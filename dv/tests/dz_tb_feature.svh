@@ -122,7 +122,7 @@
         fail($sformatf("%s: ERR_TYPE %h has source %0d, expected %0d", what, l.kind, l.kind[6:4],
                        source));
       end
-      if ((addr_check == 1 || addr_check == 3) && (l.addr & ~addr_t'(LineBytes - 1)) != line) begin
+      if ((addr_check == 1 || addr_check == 3) && (l.addr & ~addr_t'(LineBytes - 1)) != (line & ~addr_t'(LineBytes - 1))) begin
         fail($sformatf("%s: ERR_ADDR %h is not in line %h", what, l.addr, line));
       end
       if (addr_check == 3 && l.addr != (line & ~addr_t'(7))) begin
@@ -676,14 +676,15 @@
           continue;
         end
         inject_data(0, a, way, 2, 1'b1, f);
-        load_expect(0, a, DZ_ERR_ECC, "load of a clean word with a double-bit error", t);
-        cycles(4);
-        expect_ecc_log(0, 8'h1 << ErrUeData, SourceLoad, a, 1'b1, "double-bit error, clean line", 3);
+        // The line is invalidated and the load is served again from below, with no error
         count_before = ars(0, "ReadShared") + ars(0, "ReadUnique");
-        load_expect(0, a, DZ_ERR_NONE, "load after the clean line was invalidated", t);
+        load_expect(0, a, DZ_ERR_NONE, "load of a clean word with a double-bit error", t);
         if (ars(0, "ReadShared") + ars(0, "ReadUnique") == count_before) begin
           fail("the clean line with an uncorrectable error was not fetched again");
         end
+        cycles(4);
+        expect_ecc_log(0, 8'h1 << ErrUeData, -1, a, 1'b1, "double-bit error, clean line", 3);
+        load_expect(0, a, DZ_ERR_NONE, "load after the clean line was fetched again", t);
         expect_log_empty(0, "refetched clean line");
       end
       final_check();

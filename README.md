@@ -47,26 +47,35 @@ Duzce-CC is a write-back, non-blocking private cache with an AMBA ACE master por
 What works today, in the L1 variant, as exercised by the tests in `dv/`:
 
 - Loads and stores on the two-channel core port, with tagged out-of-order responses and a 3-cycle load hit.
-- Non-blocking misses through up to 32 MSHRs, with secondary misses merged and a replay queue for waiting requests.
+- Non-blocking misses through up to 32 MSHRs, with secondary misses merged and a replay queue that issues round robin, so a ready request waits for at most `replay_entries` - 1 others.
 - Write-back through the eviction buffer with WriteBack and Evict, and snoops answered from the arrays and from eviction entries.
-- Store-merge buffer with forwarding, LR/SC with the snoop-hold window, AMOs, CBOs and fences.
+- Store-merge buffer with forwarding, LR/SC with the snoop-hold window, AMOs, CBOs (CBO_ZERO of a Shared line by MakeUnique) and fences, with NC and device requests kept in order in the core-port front end.
 - NC and device accesses with per-ID ordering, exclusives and wide-access splitting.
-- SECDED on tags and data with bank write queues, and the APB register block with error logging and the interrupt.
-- The default and the L1 corner builds run the random suite, with the failures listed in the known issues.
+- SECDED on tags and data with bank write queues. Errors found by the load pipe, the main pipe or the scrubber are repaired by a main-pipe operation: corrected words and tags are written back, a clean line with an uncorrectable word is invalidated and fetched again, a dirty one is kept poisoned, and each event is logged with its class, source, address and syndrome and raises the interrupt.
+- The APB register block, with the whole-cache flush by set and way.
+- The default and the L1 corner builds run the random suite, short runs and runs of 20,000 core operations, with the failures listed in the known issues.
 
-The L2 variant runs GetShared, GetUnique and Upgrade, Puts, L2 victims and ACE snoops with probes of its L1s. Its CBOs and NC accesses are not built yet. Open failures and missing features are listed in `doc/known_issues.rst`.
+The L2 variant runs GetShared, GetUnique and Upgrade, Puts, L2 victims and ACE snoops. A snoop probes the L1s in the cycle after its AC handshake, in parallel with the lookup, and probes again an L1 granted the line since. A freed MSHR wakes one waiting acquire. CBOs and NC accesses from the inner port, ECC repair and logging, the scrubber, the flush and the prefetcher are not built in the L2 yet. Open failures and missing features are listed in `doc/known_issues.rst`.
 
 ## Measured results
+
+Every figure below was printed by its test in `make test` at the default build of its variant.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | L1 load-hit latency | 3 cycles | 3 cycles | `make test` (`top_ld_miss_hit`) |
 | one load and one store per cycle | 1 each | 1.00 each | `make test` (`top_ldst_rate`) |
-| R-channel cycles carrying data, streaming misses (16 MSHRs, 128-bit ACE, 60-cycle reads) | at least 85% | 88% | `make test` (`top_stream`) |
-| CR latency after AC, core idle / saturated (L1) | 8 / 32 cycles | 7 / 23 cycles | `make test` (`top_snoop_idle`, `top_snoop_busy`) |
-| L2 hit latency | 9 cycles | 9 cycles | `make test` (`l2_smoke_b1`) |
-| worst setup slack at 2.5 ns, L1 default, slow corner, after synthesis (no wires) | 0 ps or better | +38 ps | `make synth` |
-| worst hold slack, fast corner, ideal clock | 0 ps or better | +31 ps | `make synth` |
+| R-channel cycles carrying data, streaming misses (16 MSHRs, 128-bit ACE, 60-cycle reads) | at least 85% | 87% | `make test` (`top_stream`) |
+| CR latency after AC, core idle / saturated (L1) | 8 / 32 cycles | 7 / 21 cycles | `make test` (`top_snoop_idle`, `top_snoop_busy`) |
+| L2 hit latency | 9 cycles | 9 cycles | `make test` (`l2tb_hit_b1`) |
+| CR latency after AC, inner side idle (L2), L1 answering probes in 3 cycles | 8 cycles | 8 cycles for lines an L1 holds, 9 for a line dirty in the L2 alone (missed) | `make test` (`l2tb_r10_snoop_probe_b1`, `l2tb_snoop_idle_b1`) |
+| CR latency after AC, saturating inner-port traffic (L2) | 32 cycles | 42 cycles (missed) | `make test` (`l2tb_snoop_busy_b1`) |
+| injected single-bit errors corrected with no data difference (L1) | every one | met: 100 injected (78 data, 22 tag), 57 read while in error, no data difference | `make test` (`feat_ecc_rand_single`) |
+| injected double-bit errors reported (L1) | every one | not measured: the test stops on the ACE checker first | `make test` (`feat_ecc_rand_double`) |
+| worst setup slack at 2.5 ns, L1 default, slow corner, after synthesis (no wires) | 0 ps or better | +148 ps on RTL before the last main-pipe changes; the RTL as merged is not synthesized | `make synth` |
+| worst hold slack, fast corner, ideal clock | 0 ps or better | +30.8 ps on the same run | `make synth` |
+
+The missed figures are in `doc/known_issues.rst`. The L2 default does not synthesize yet, and no block has been laid out.
 
 ## Build and test
 
@@ -79,6 +88,6 @@ make lint elab formal mutants test
 - `make lint` runs Verilator `-Wall` and slang on every primitive and on both tops at every shipped build. Waivers, each with its reason, are in `rtl/lint/verilator.vlt`.
 - `make test` runs every test in `dv/**/tests.list` and prints `N passed, N failed`. Tests marked `known` are listed in `doc/known_issues.rst` and don't fail the run.
 - `make elab` reads each build with Yosys and fails on an unintended latch, a combinational loop, or an undriven or multiply driven net.
-- `make formal` runs the SymbiYosys proofs (`doc/formal.rst`) and `make mutants` the planted-fault runs (`doc/mutants.rst`). `make coverage` measures line and branch coverage, `make model` runs the rumur protocol models, and `make synth` and `make pnr` the OpenROAD flow on ASAP7. The L1 default build is about 263,000 cells, past 40,000, so `make pnr` lays the L1 out unit by unit at the default build from one configuration and constraint file (see `doc/timing.rst`). No block has been taken through the whole layout flow yet.
+- `make formal` runs the SymbiYosys proofs (`doc/formal.rst`) and `make mutants` the planted-fault runs (`doc/mutants.rst`). `make coverage` measures line and branch coverage, `make model` runs the rumur protocol models, and `make synth` and `make pnr` the OpenROAD flow on ASAP7. The L1 default build is about 227,000 cells, past 40,000, so `make pnr` lays the L1 out unit by unit at the default build from one configuration and constraint file (see `doc/timing.rst`). No block has been taken through the whole layout flow yet.
 
 The specification is `doc/interface.rst`. The design notes are in `doc/architecture.rst`, the review findings in `doc/design_review.rst`, and the verification plan in `doc/verification.rst`.

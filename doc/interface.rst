@@ -290,7 +290,7 @@ Rules of the core port:
 - A load accepted in the same cycle as a store is younger than that store. Every load sees every older store, SC, AMO and CBO_ZERO of this core to the same bytes.
 - Stores to different lines may be performed in any order. A fence is answered when every older store (cacheable or not) has been performed and every older CBO has completed. A cacheable store is performed when its line is Unique in this cache with the data written. An NC or device store is performed when its B has arrived.
 - A release atomic (``rl``) waits for the same condition as a fence before it is performed. Acquire ordering of later accesses is the core's duty: it issues them after the response.
-- A fence or a release atomic returns ``DZ_ERR_BUS`` when a posted store or a writeback has failed since the previous fence or release atomic was answered. The failure itself is logged in the error registers with its address and raises the interrupt.
+- A fence or a release atomic returns ``DZ_ERR_BUS`` when a posted store or a writeback has failed since the previous fence or release atomic was answered. The failure itself is logged in the error registers with its address and raises the interrupt. A release atomic that returns ``DZ_ERR_BUS`` this way is not performed: an AMO writes nothing and an SC fails.
 - Requests must be naturally aligned. A misaligned request is a software error that the cache does not check.
 - A line must not be accessed as cacheable and as NC or device at the same time. The outcome of doing so is undefined.
 - ``ld_ready`` and ``st_ready`` stay low while reset is asserted and until the initialization sweep has finished.

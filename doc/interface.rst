@@ -470,6 +470,8 @@ Read-type snoops transfer the line from every valid state, so the interconnect n
 
 A snoop on a poisoned dirty line sets Error. ReadShared and ReadUnique take the poisoned line with PassDirty and Error, and the interconnect must pass the error on with the data (see the interconnect requirements), so the new owner holds it poisoned. The other snoops leave the line poisoned here and never pass its dirtiness, so poisoned data is never written to memory as good data. MakeInvalid discards the line, as ACE allows for any dirty line.
 
+A poisoned line keeps its Shared or Unique attribute. WasUnique is set in the poisoned column only when the poisoned line is held Unique. A line poisoned while SharedDirty answers with WasUnique clear and otherwise as the column gives, and where the column keeps the line it stays Shared (other caches may still hold clean copies of it).
+
 A snoop also clears a live LR reservation when its new state is I or Shared.
 
 Where snoops meet local requests

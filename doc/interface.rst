@@ -664,7 +664,34 @@ A snoop that meets another probe job of its line (a victim's, an acquire's, or a
 
 With the L2 otherwise idle and every L1 answering within the assumed 3 cycles, CR follows the AC handshake within 8 cycles. An answer that takes longer delays the CR by as many cycles.
 
-Parts of this section are not built in the L2 yet: Clean, Flush and Inval, and UcRead and UcWrite, are answered with ``DZ_ERR_BUS`` and have no effect. The known issues list them.
+NC and device acquires
+----------------------
+
+UcRead and UcWrite bypass the arrays and follow the rules of the core port's NC and device accesses (Non-cacheable and device accesses): one ReadNoSnoop or WriteNoSnoop of the acquire's size, split into bus-wide transfers when wider than the ACE data bus, on the AXI ID of the acquire's ``order``, with the same ordering. The L1s share one set of ordering IDs, so equal ``order`` values of two L1s are ordered together. ``mem`` selects NC or device attributes (``DZ_MEM_WB`` is treated as NC). They do not look up or change the L2's lines, and a line must not be accessed as cacheable and as NC or device at the same time.
+
+.. list-table:: Grants of NC and device acquires
+   :header-rows: 1
+
+   * - Acquire
+     - Grant
+     - ``err``
+     - ``exokay``
+   * - UcRead
+     - one ``DZ_GNT_UDATA`` beat, the core data word holding ``addr`` with the requested bytes in their lanes
+     - ``DZ_ERR_BUS`` if any transfer had SLVERR or DECERR
+     - 0
+   * - UcWrite
+     - one ``DZ_GNT_ACK`` beat after the B of its last transfer
+     - as above
+     - with ``lock``, 1 when the B was EXOKAY (the SC succeeded)
+
+- A UcWrite is never posted by the L2: its acknowledge means the write has been performed, so the L1 can count it for a fence.
+- With ``lock``, a UcRead is issued with ARLOCK and a UcWrite with AWLOCK. A locked access must fit in one bus transfer.
+- Every failed transfer is logged (BUS_READ with source 0, BUS_WRITE with source 1) with its own address.
+- These grants are not acknowledged with ``gnt_ack``. One goes to the L1 between two line grants and may delay the next line grant by one cycle.
+- An L1 has at most two NC or device acquires in flight in the L2. A further one waits at the head of that L1's acquire queue, and acquires behind it wait too.
+
+Parts of this section are not built in the L2 yet: Clean, Flush and Inval are answered with ``DZ_ERR_BUS`` and have no effect. The known issues list them.
 
 Ordering where requests meet
 ============================

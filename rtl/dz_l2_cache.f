@@ -27,12 +27,14 @@ rtl/mshr/dz_mshr_fill.sv
 rtl/mshr/dz_mshr_file.sv
 rtl/evict/dz_evict_buffer.sv
 rtl/ace/dz_ace_master.sv
+rtl/ace/dz_ace_bypass.sv
 rtl/snoop/dz_snoop_unit.sv
 rtl/apb/dz_apb_regs.sv
 rtl/inner/dz_inner_dir.sv
 rtl/inner/dz_inner_port.sv
 rtl/inner/dz_inner_release.sv
 rtl/inner/dz_inner_probe.sv
+rtl/inner/dz_inner_uncached.sv
 rtl/pipe/dz_pipe_snoop_resp.sv
 rtl/pipe/dz_pipe_l2_replay.sv
 rtl/pipe/dz_pipe_l2_snoop.sv

@@ -5,6 +5,7 @@ module dz_ace_bypass #(
     parameter  type             st_req_t  = logic,
     parameter  type             ld_rsp_t  = logic,
     parameter  type             st_rsp_t  = logic,
+    parameter  bit              PostedStores = 1'b1,  // plain stores get no response
     localparam int unsigned     OrderBits = Cfg.order_id_bits,
     localparam int unsigned     AddrBits  = Cfg.pa_bits,
     localparam int unsigned     DataBits  = Cfg.ace_data_bits,
@@ -302,7 +303,7 @@ module dz_ace_bypass #(
   always_comb begin
     out_push_entry        = '0;
     out_push_entry.lock   = head.lock;
-    out_push_entry.posted = head.store && !head.lock;
+    out_push_entry.posted = head.store && !head.lock && (PostedStores || !part_last);
     out_push_entry.last   = part_last;
     out_push_entry.part   = part_q;
     out_push_entry.tag    = head.tag;
@@ -447,6 +448,18 @@ module dz_ace_bypass #(
     end
   end
 
+  // Errors of the earlier parts of a split store, for its response. With posted stores the
+  // posted B errors belong to no response, so nothing is collected.
+  logic [Orders-1:0] wr_part_err_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_part_err_q <= '0;
+    end else if (b_valid_i && !PostedStores) begin
+      wr_part_err_q[b_order_i] <= b_entry.posted && (wr_part_err_q[b_order_i] || b_resp_i[1]);
+    end
+  end
+
   // RESPONSES
   logic    ld_rsp_valid_q;
   ld_rsp_t ld_rsp_q;
@@ -479,7 +492,7 @@ module dz_ace_bypass #(
     if (b_valid_i) begin
       st_rsp_q.tag  <= b_entry.tag;
       st_rsp_q.data <= (b_entry.lock && (b_resp_i == RespExOkay)) ? 64'd0 : 64'd1;
-      st_rsp_q.err  <= b_resp_i[1] ? DZ_ERR_BUS : DZ_ERR_NONE;
+      st_rsp_q.err  <= (b_resp_i[1] || wr_part_err_q[b_order_i]) ? DZ_ERR_BUS : DZ_ERR_NONE;
       wr_err_addr_o <= b_entry.addr;
     end
   end
@@ -530,7 +543,8 @@ module dz_ace_bypass #(
   else $error("dz_ace_bypass: SC wider than the ACE data bus");
 
   split_response_kind :
-  assert property (b_valid_i && !b_entry.posted |-> b_entry.last && (b_entry.part == '0))
+  assert property (b_valid_i && !b_entry.posted |-> b_entry.last &&
+                   (!PostedStores || (b_entry.part == '0)))
   else $error("dz_ace_bypass: split write with a response");
 
   split_read_single :

@@ -25,6 +25,9 @@ module dz_inner_port #(
     input logic req_ready_i,
     output acq_t req_o,
     output logic [PortBits-1:0] req_src_o,
+    // NC and device acquires, which leave the acquire stream here
+    output logic uc_valid_o,
+    input logic uc_ready_i,
     // Grants from the main pipe and the data read path, one whole line each
     input logic gnt_in_valid_i,
     output logic gnt_in_ready_o,
@@ -35,6 +38,15 @@ module dz_inner_port #(
     input logic gnt_in_exokay_i,
     input logic gnt_in_track_i,  // the L1 will acknowledge it
     input logic [LineBits-1:0] gnt_in_data_i,  // line, or the word in bits 0 up
+    output logic gnt_done_o,  // last beat of a grant from the main pipe sent
+    // One-beat grants of NC and device acquires
+    input logic uc_gnt_valid_i,
+    output logic uc_gnt_ready_o,
+    input logic [TagBits-1:0] uc_gnt_tag_i,
+    input dz_pkg::dz_gnt_op_e uc_gnt_op_i,
+    input dz_pkg::dz_err_e uc_gnt_err_i,
+    input logic uc_gnt_exokay_i,
+    input logic [Cfg.core_data_bits-1:0] uc_gnt_data_i,
     // Grant channel to the L1, always accepted
     output logic gnt_valid_o,
     output gnt_t gnt_o,
@@ -88,6 +100,9 @@ module dz_inner_port #(
 
   // ACQUIRE QUEUE
   logic acq_fifo_ready;
+  logic head_valid;
+  logic head_ready;
+  logic head_uc;
 
   dz_fifo #(
       .Depth(AcqDepth),
@@ -99,24 +114,32 @@ module dz_inner_port #(
       .in_valid_i (acq_valid_i && enable_q),
       .in_ready_o (acq_fifo_ready),
       .in_data_i  (acq_i),
-      .out_valid_o(req_valid_o),
-      .out_ready_i(req_ready_i),
+      .out_valid_o(head_valid),
+      .out_ready_i(head_ready),
       .out_data_o (req_o),
       .count_o    ()
   );
+
+  // NC and device acquires go to the bypass and never reach the main pipe
+  assign head_uc     = (req_o.op == DZ_ACQ_UC_READ) || (req_o.op == DZ_ACQ_UC_WRITE);
+  assign req_valid_o = head_valid && !head_uc;
+  assign uc_valid_o  = head_valid && head_uc;
+  assign head_ready  = head_uc ? uc_ready_i : req_ready_i;
 
   assign acq_ready_o = acq_fifo_ready && enable_q;
   assign req_src_o   = PortBits'(Port);
 
   // GRANT QUEUE AND BEATS
   // The head entry is sent straight from the queue, one beat a cycle, so a grant handed over
-  // in cycle t shows its first beat in cycle t+1.
+  // in cycle t shows its first beat in cycle t+1. An uncached grant goes between two line
+  // grants and delays the next one by a cycle.
   grant_entry_t                gnt_in_entry;
   grant_entry_t                gnt_head;
   logic                        gnt_head_valid;
   logic                        gnt_pop;
   logic                        gnt_last;
   logic         [BeatBits-1:0] beat_q;
+  logic                        uc_sel;
 
   assign gnt_in_entry = '{
           tag: gnt_in_tag_i,
@@ -146,12 +169,16 @@ module dz_inner_port #(
 
   // Only line grants have more than one beat
   assign gnt_last = (gnt_head.op != DZ_GNT_DATA) || (int'(beat_q) == Beats - 1);
-  assign gnt_pop  = gnt_head_valid && gnt_last;
+  assign uc_sel   = uc_gnt_valid_i && (beat_q == '0);
+  assign gnt_pop  = gnt_head_valid && gnt_last && !uc_sel;
+
+  assign uc_gnt_ready_o = uc_sel;
+  assign gnt_done_o     = gnt_pop;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       beat_q <= '0;
-    end else if (gnt_head_valid) begin
+    end else if (gnt_head_valid && !uc_sel) begin
       beat_q <= gnt_last ? '0 : beat_q + 1'b1;
     end
   end
@@ -166,9 +193,18 @@ module dz_inner_port #(
     gnt_o.last = gnt_last;
     gnt_o.data   = (gnt_head.op == DZ_GNT_DATA) ? gnt_head.data[beat_q*CoreBits+:CoreBits] :
         gnt_head.data[CoreBits-1:0];
+    if (uc_sel) begin
+      gnt_o.tag    = uc_gnt_tag_i;
+      gnt_o.op     = uc_gnt_op_i;
+      gnt_o.grant  = DZ_GRANT_SHARED;
+      gnt_o.err    = uc_gnt_err_i;
+      gnt_o.exokay = uc_gnt_exokay_i;
+      gnt_o.last   = 1'b1;
+      gnt_o.data   = uc_gnt_data_i;
+    end
   end
 
-  assign gnt_valid_o = gnt_head_valid;
+  assign gnt_valid_o = gnt_head_valid || uc_sel;
 
   // UNACKNOWLEDGED GRANTS
   // Acknowledges come in the order of the grants' last beats, which is the order of the
@@ -252,6 +288,12 @@ module dz_inner_port #(
   else $error("dz_inner_port: acquire ready before the port is enabled");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   uc_valid_o && !uc_ready_i |=> uc_valid_o && $stable(
+      req_o
+  ))
+  else $error("dz_inner_port: uncached acquire changed while stalled");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
                    req_valid_o && !req_ready_i |=> req_valid_o && $stable(
       req_o
   ))
@@ -271,7 +313,7 @@ module dz_inner_port #(
   else $error("dz_inner_port: more tracked grants sent than decided");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   gnt_valid_o && !gnt_last |=> gnt_valid_o && $stable(
+                   gnt_valid_o && !uc_sel && !gnt_last |=> gnt_valid_o && !uc_sel && $stable(
       gnt_head.tag
   ) && int'(beat_q) > 0)
   else $error("dz_inner_port: line grant interrupted between beats");

@@ -69,7 +69,7 @@ module dz_l2_cache #(
   localparam int unsigned UnackedDepth = 8;
   localparam int unsigned GntDepth = 4;
   localparam int unsigned WaitBits = 5;
-  localparam int unsigned NumErrors = 2;
+  localparam int unsigned NumErrors = 4;
   localparam int unsigned OwnerBits = SlotBits;
 
   // RESET
@@ -486,9 +486,163 @@ module dz_l2_cache #(
       .done_cancel_o     ()
   );
 
+  // UNCACHED PATH
+  // The bypass carries the source L1 above the L1's tag, so its tags are wider than the port's.
+  function automatic dz_cfg_t bypass_cfg(dz_cfg_t cfg);
+    dz_cfg_t wide;
+    wide               = cfg;
+    wide.core_tag_bits = cfg.core_tag_bits + PortBits;
+    return wide;
+  endfunction
+
+  localparam dz_cfg_t BypassCfg = bypass_cfg(Cfg);
+
+  typedef logic [CoreTag+PortBits-1:0] uc_tag_t;
+
+  `DZ_TYPEDEF_CORE(l2_uc, l2_addr_t, l2_core_data_t, uc_tag_t, l2_order_t)
+
+  logic [Ports-1:0]                   uc_acq_valid;
+  logic [Ports-1:0]                   uc_acq_ready;
+  l2_inner_acq_t                      uc_acq          [Ports];
+  logic [Ports-1:0]                   uc_gnt_valid;
+  logic [Ports-1:0]                   uc_gnt_ready;
+  logic [CoreTag-1:0]                 uc_gnt_tag      [Ports];
+  dz_gnt_op_e                         uc_gnt_op       [Ports];
+  dz_err_e                            uc_gnt_err      [Ports];
+  logic [Ports-1:0]                   uc_gnt_exokay;
+  logic [WordBits-1:0]                uc_gnt_data     [Ports];
+  logic                               byp_ld_valid;
+  logic                               byp_ld_ready;
+  l2_uc_ld_req_t                      byp_ld_req;
+  logic                               byp_st_valid;
+  logic                               byp_st_ready;
+  l2_uc_st_req_t                      byp_st_req;
+  logic                               byp_ld_rsp_valid;
+  l2_uc_ld_rsp_t                      byp_ld_rsp;
+  logic                               byp_st_rsp_valid;
+  l2_uc_st_rsp_t                      byp_st_rsp;
+  logic                               byp_rd_err;
+  logic [PaBits-1:0]                  byp_rd_err_addr;
+  logic                               byp_wr_err;
+  logic [PaBits-1:0]                  byp_wr_err_addr;
+  logic                               byp_ar_valid;
+  logic                               byp_ar_ready;
+  logic [PaBits-1:0]                  byp_ar_addr;
+  logic [2:0]                         byp_ar_size;
+  logic                               byp_ar_lock;
+  logic [3:0]                         byp_ar_cache;
+  logic [1:0]                         byp_ar_domain;
+  logic [Cfg.order_id_bits-1:0]       byp_ar_order;
+  logic                               byp_r_valid;
+  logic [Cfg.order_id_bits-1:0]       byp_r_order;
+  logic [Cfg.ace_data_bits-1:0]       byp_r_data;
+  logic [1:0]                         byp_r_resp;
+  logic                               byp_aw_valid;
+  logic                               byp_aw_ready;
+  logic [PaBits-1:0]                  byp_aw_addr;
+  logic [2:0]                         byp_aw_size;
+  logic                               byp_aw_lock;
+  logic [3:0]                         byp_aw_cache;
+  logic [1:0]                         byp_aw_domain;
+  logic [Cfg.order_id_bits-1:0]       byp_aw_order;
+  logic                               byp_w_valid;
+  logic                               byp_w_ready;
+  logic [Cfg.ace_data_bits-1:0]       byp_w_data;
+  logic [Cfg.ace_data_bits/8-1:0]     byp_w_strb;
+  logic                               byp_b_valid;
+  logic [Cfg.order_id_bits-1:0]       byp_b_order;
+  logic [1:0]                         byp_b_resp;
+
+  dz_inner_uncached #(
+      .Cfg     (Cfg),
+      .acq_t   (l2_inner_acq_t),
+      .ld_req_t(l2_uc_ld_req_t),
+      .st_req_t(l2_uc_st_req_t),
+      .ld_rsp_t(l2_uc_ld_rsp_t),
+      .st_rsp_t(l2_uc_st_rsp_t)
+  ) u_uncached (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .acq_valid_i   (uc_acq_valid),
+      .acq_ready_o   (uc_acq_ready),
+      .acq_i         (uc_acq),
+      .ld_valid_o    (byp_ld_valid),
+      .ld_ready_i    (byp_ld_ready),
+      .ld_req_o      (byp_ld_req),
+      .st_valid_o    (byp_st_valid),
+      .st_ready_i    (byp_st_ready),
+      .st_req_o      (byp_st_req),
+      .ld_rsp_valid_i(byp_ld_rsp_valid),
+      .ld_rsp_i      (byp_ld_rsp),
+      .st_rsp_valid_i(byp_st_rsp_valid),
+      .st_rsp_i      (byp_st_rsp),
+      .gnt_valid_o   (uc_gnt_valid),
+      .gnt_ready_i   (uc_gnt_ready),
+      .gnt_tag_o     (uc_gnt_tag),
+      .gnt_op_o      (uc_gnt_op),
+      .gnt_err_o     (uc_gnt_err),
+      .gnt_exokay_o  (uc_gnt_exokay),
+      .gnt_data_o    (uc_gnt_data)
+  );
+
+  dz_ace_bypass #(
+      .Cfg         (BypassCfg),
+      .ld_req_t    (l2_uc_ld_req_t),
+      .st_req_t    (l2_uc_st_req_t),
+      .ld_rsp_t    (l2_uc_ld_rsp_t),
+      .st_rsp_t    (l2_uc_st_rsp_t),
+      .PostedStores(1'b0)
+  ) u_bypass (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .ld_valid_i     (byp_ld_valid),
+      .ld_ready_o     (byp_ld_ready),
+      .ld_req_i       (byp_ld_req),
+      .st_valid_i     (byp_st_valid),
+      .st_ready_o     (byp_st_ready),
+      .st_req_i       (byp_st_req),
+      .ld_rsp_valid_o (byp_ld_rsp_valid),
+      .ld_rsp_o       (byp_ld_rsp),
+      .st_rsp_valid_o (byp_st_rsp_valid),
+      .st_rsp_o       (byp_st_rsp),
+      .wr_pending_o   (),
+      .rd_err_valid_o (byp_rd_err),
+      .rd_err_addr_o  (byp_rd_err_addr),
+      .wr_err_valid_o (byp_wr_err),
+      .wr_err_addr_o  (byp_wr_err_addr),
+      .wr_err_posted_o(),
+      .ar_valid_o     (byp_ar_valid),
+      .ar_ready_i     (byp_ar_ready),
+      .ar_addr_o      (byp_ar_addr),
+      .ar_size_o      (byp_ar_size),
+      .ar_lock_o      (byp_ar_lock),
+      .ar_cache_o     (byp_ar_cache),
+      .ar_domain_o    (byp_ar_domain),
+      .ar_order_o     (byp_ar_order),
+      .r_valid_i      (byp_r_valid),
+      .r_order_i      (byp_r_order),
+      .r_data_i       (byp_r_data),
+      .r_resp_i       (byp_r_resp),
+      .aw_valid_o     (byp_aw_valid),
+      .aw_ready_i     (byp_aw_ready),
+      .aw_addr_o      (byp_aw_addr),
+      .aw_size_o      (byp_aw_size),
+      .aw_lock_o      (byp_aw_lock),
+      .aw_cache_o     (byp_aw_cache),
+      .aw_domain_o    (byp_aw_domain),
+      .aw_order_o     (byp_aw_order),
+      .w_valid_o      (byp_w_valid),
+      .w_ready_i      (byp_w_ready),
+      .w_data_o       (byp_w_data),
+      .w_strb_o       (byp_w_strb),
+      .b_valid_i      (byp_b_valid),
+      .b_order_i      (byp_b_order),
+      .b_resp_i       (byp_b_resp)
+  );
+
   // ACE MASTER AND SNOOP UNIT
-  // Uncached accesses and CMO broadcasts of the inner port are not issued yet, so the bypass and
-  // CMO inputs of the ACE master are held idle.
+  // CMO broadcasts of the inner port are not issued yet, so the CMO inputs of the ACE master are
+  // held idle.
   ace_req_t            master_req;
   logic                dvm_cmp_valid;
   logic                dvm_cmp_ready;
@@ -543,33 +697,33 @@ module dz_l2_cache #(
       .cmo_err_o       (),
       .dvm_cmp_valid_i (dvm_cmp_valid),
       .dvm_cmp_ready_o (dvm_cmp_ready),
-      .byp_ar_valid_i  (1'b0),
-      .byp_ar_ready_o  (),
-      .byp_ar_addr_i   ('0),
-      .byp_ar_size_i   ('0),
-      .byp_ar_lock_i   (1'b0),
-      .byp_ar_cache_i  ('0),
-      .byp_ar_domain_i ('0),
-      .byp_ar_order_i  ('0),
-      .byp_r_valid_o   (),
-      .byp_r_order_o   (),
-      .byp_r_data_o    (),
-      .byp_r_resp_o    (),
-      .byp_aw_valid_i  (1'b0),
-      .byp_aw_ready_o  (),
-      .byp_aw_addr_i   ('0),
-      .byp_aw_size_i   ('0),
-      .byp_aw_lock_i   (1'b0),
-      .byp_aw_cache_i  ('0),
-      .byp_aw_domain_i ('0),
-      .byp_aw_order_i  ('0),
-      .byp_w_valid_i   (1'b0),
-      .byp_w_ready_o   (),
-      .byp_w_data_i    ('0),
-      .byp_w_strb_i    ('0),
-      .byp_b_valid_o   (),
-      .byp_b_order_o   (),
-      .byp_b_resp_o    (),
+      .byp_ar_valid_i  (byp_ar_valid),
+      .byp_ar_ready_o  (byp_ar_ready),
+      .byp_ar_addr_i   (byp_ar_addr),
+      .byp_ar_size_i   (byp_ar_size),
+      .byp_ar_lock_i   (byp_ar_lock),
+      .byp_ar_cache_i  (byp_ar_cache),
+      .byp_ar_domain_i (byp_ar_domain),
+      .byp_ar_order_i  (byp_ar_order),
+      .byp_r_valid_o   (byp_r_valid),
+      .byp_r_order_o   (byp_r_order),
+      .byp_r_data_o    (byp_r_data),
+      .byp_r_resp_o    (byp_r_resp),
+      .byp_aw_valid_i  (byp_aw_valid),
+      .byp_aw_ready_o  (byp_aw_ready),
+      .byp_aw_addr_i   (byp_aw_addr),
+      .byp_aw_size_i   (byp_aw_size),
+      .byp_aw_lock_i   (byp_aw_lock),
+      .byp_aw_cache_i  (byp_aw_cache),
+      .byp_aw_domain_i (byp_aw_domain),
+      .byp_aw_order_i  (byp_aw_order),
+      .byp_w_valid_i   (byp_w_valid),
+      .byp_w_ready_o   (byp_w_ready),
+      .byp_w_data_i    (byp_w_data),
+      .byp_w_strb_i    (byp_w_strb),
+      .byp_b_valid_o   (byp_b_valid),
+      .byp_b_order_o   (byp_b_order),
+      .byp_b_resp_o    (byp_b_resp),
       .rack_push_i     (rack_push),
       .rack_line_i     (rack_line),
       .rack_pend_line_i(rack_pend_line),
@@ -713,6 +867,8 @@ module dz_l2_cache #(
         .req_ready_i    (port_acq_ready[port]),
         .req_o          (port_acq[port]),
         .req_src_o      (),
+        .uc_valid_o     (uc_acq_valid[port]),
+        .uc_ready_i     (uc_acq_ready[port]),
         .gnt_in_valid_i (gnt_in_valid[port]),
         .gnt_in_ready_o (gnt_in_ready[port]),
         .gnt_in_tag_i   (gnt_in_tag),
@@ -722,6 +878,14 @@ module dz_l2_cache #(
         .gnt_in_exokay_i(1'b0),
         .gnt_in_track_i (gnt_in_track),
         .gnt_in_data_i  (gnt_in_data),
+        .gnt_done_o     (gnt_done[port]),
+        .uc_gnt_valid_i (uc_gnt_valid[port]),
+        .uc_gnt_ready_o (uc_gnt_ready[port]),
+        .uc_gnt_tag_i   (uc_gnt_tag[port]),
+        .uc_gnt_op_i    (uc_gnt_op[port]),
+        .uc_gnt_err_i   (uc_gnt_err[port]),
+        .uc_gnt_exokay_i(uc_gnt_exokay[port]),
+        .uc_gnt_data_i  (uc_gnt_data[port]),
         .gnt_valid_o    (gnt_valid),
         .gnt_o          (gnt),
         .gnt_ack_i      (inner_req_i[port].gnt_ack),
@@ -753,7 +917,7 @@ module dz_l2_cache #(
         .ans_valid_o (rel_ans_valid[port])
     );
 
-    assign gnt_done[port]    = gnt_valid && gnt.last;
+    assign uc_acq[port]      = port_acq[port];
     assign track_lines[port] = track_line;
     assign prb_ready[port]   = inner_req_i[port].prb_ready;
 
@@ -1199,6 +1363,17 @@ module dz_l2_cache #(
     err_class[1]  = 3'd5;
     err_source[1] = 3'd5;
     err_addr[1]   = {ev_done_line, OffsetZero[dz_offset_bits(Cfg)-1:0]};
+
+    // Failed transfers of NC and device acquires, each with its own address
+    err_valid[2]  = byp_rd_err;
+    err_class[2]  = 3'd4;
+    err_source[2] = 3'd0;
+    err_addr[2]   = byp_rd_err_addr;
+
+    err_valid[3]  = byp_wr_err;
+    err_class[3]  = 3'd5;
+    err_source[3] = 3'd1;
+    err_addr[3]   = byp_wr_err_addr;
   end
 
   // Data errors seen on main-pipe reads are reported with the grant or snoop that carries them

@@ -40,6 +40,16 @@ module tb_inner_port #(
   logic                             req_ready;
   l2_inner_acq_t                    req;
   logic          [    PortBits-1:0] req_src;
+  logic                             uc_valid;
+  logic                             uc_ready;
+  logic                             gnt_done;
+  logic                             uc_gnt_valid;
+  logic                             uc_gnt_ready;
+  logic          [     TagBits-1:0] uc_gnt_tag;
+  dz_gnt_op_e                       uc_gnt_op;
+  dz_err_e                          uc_gnt_err;
+  logic                             uc_gnt_exokay;
+  logic          [    CoreBits-1:0] uc_gnt_data;
   logic                             gnt_in_valid;
   logic                             gnt_in_ready;
   logic          [     TagBits-1:0] gnt_in_tag;
@@ -80,6 +90,8 @@ module tb_inner_port #(
       .req_ready_i    (req_ready),
       .req_o          (req),
       .req_src_o      (req_src),
+      .uc_valid_o     (uc_valid),
+      .uc_ready_i     (uc_ready),
       .gnt_in_valid_i (gnt_in_valid),
       .gnt_in_ready_o (gnt_in_ready),
       .gnt_in_tag_i   (gnt_in_tag),
@@ -89,6 +101,14 @@ module tb_inner_port #(
       .gnt_in_exokay_i(gnt_in_exokay),
       .gnt_in_track_i (gnt_in_track),
       .gnt_in_data_i  (gnt_in_data),
+      .gnt_done_o     (gnt_done),
+      .uc_gnt_valid_i (uc_gnt_valid),
+      .uc_gnt_ready_o (uc_gnt_ready),
+      .uc_gnt_tag_i   (uc_gnt_tag),
+      .uc_gnt_op_i    (uc_gnt_op),
+      .uc_gnt_err_i   (uc_gnt_err),
+      .uc_gnt_exokay_i(uc_gnt_exokay),
+      .uc_gnt_data_i  (uc_gnt_data),
       .gnt_valid_o    (gnt_valid),
       .gnt_o          (gnt),
       .gnt_ack_i      (gnt_ack),
@@ -127,6 +147,9 @@ module tb_inner_port #(
   int unsigned beat_count;
   int unsigned ack_count;
   int unsigned lookup_hits;
+  int unsigned uc_acq_count;
+  int unsigned uc_gnt_count;
+  int unsigned main_done_count;
   int unsigned first_beat_checks;
   int unsigned errors = 0;
   int unsigned cycle = 0;
@@ -170,6 +193,13 @@ module tb_inner_port #(
     gnt_in_track  = 1'b0;
     gnt_in_data   = '0;
     gnt_ack       = 1'b0;
+    uc_ready      = 1'b0;
+    uc_gnt_valid  = 1'b0;
+    uc_gnt_tag    = '0;
+    uc_gnt_op     = DZ_GNT_ACK;
+    uc_gnt_err    = DZ_ERR_NONE;
+    uc_gnt_exokay = 1'b0;
+    uc_gnt_data   = '0;
     track_valid   = 1'b0;
     track_line    = '0;
     lk_line       = '0;
@@ -191,6 +221,9 @@ module tb_inner_port #(
     l2_inner_acq_t next_acq;
     bit            acq_fire;
     bit            req_fire;
+    bit            uc_fire;
+    bit            head_uc;
+    bit            uc_beat;
     bit            hand_over;
     bit            decide;
     bit            ack_now;
@@ -207,6 +240,19 @@ module tb_inner_port #(
       acq       = random_acq();
     end
     req_ready   = ($urandom_range(0, 99) >= pressure);
+    uc_ready    = ($urandom_range(0, 99) >= pressure);
+
+    // Uncached grants: an offer holds its fields until taken
+    if (!uc_gnt_valid || uc_gnt_taken_prev) begin
+      uc_gnt_valid  = ($urandom_range(0, 99) < 15);
+      uc_gnt_tag    = TagBits'($urandom);
+      uc_gnt_op     = $urandom_range(0, 1) ? DZ_GNT_UDATA : DZ_GNT_ACK;
+      uc_gnt_err    = $urandom_range(0, 1) ? DZ_ERR_BUS : DZ_ERR_NONE;
+      uc_gnt_exokay = 1'($urandom);
+      for (int unsigned word = 0; word < CoreBits / 32; word++) begin
+        uc_gnt_data[word*32+:32] = $urandom;
+      end
+    end
 
     // Grant decisions and hand-overs, in the same order
     decide      = track_ready && ($urandom_range(0, 99) < 30);
@@ -267,18 +313,32 @@ module tb_inner_port #(
       if (listed != unacked.size()) fail("table size differs");
     end
 
-    // Main-pipe side of the acquire queue
+    // Main-pipe and uncached sides of the acquire queue
     req_fire = req_valid && req_ready;
-    if (req_valid) begin
-      if (acq_queue.size() == 0) fail("acquire to the main pipe that was never accepted");
+    uc_fire  = uc_valid && uc_ready;
+    head_uc  = (acq_queue.size() != 0) &&
+               (acq_queue[0].op inside {DZ_ACQ_UC_READ, DZ_ACQ_UC_WRITE});
+    if (req_valid && uc_valid) fail("acquire offered on both paths");
+    if (req_valid || uc_valid) begin
+      if (acq_queue.size() == 0) fail("acquire offered that was never accepted");
       else if (req !== acq_queue[0] || req_src != PortBits'(Port))
         fail("acquire out of order or changed");
+      else if (uc_valid != head_uc) fail("acquire sent down the wrong path");
     end else if (acq_queue.size() != 0) begin
       fail("accepted acquire not presented");
     end
 
-    // Grant beats
-    if (gnt_valid) begin
+    // An uncached grant goes at a line boundary, ahead of the next line grant
+    uc_beat = uc_gnt_valid && (beat_index == 0);
+    if (uc_gnt_ready != uc_beat) fail("uncached grant taken at the wrong time");
+    if (gnt_done != (gnt_valid && !uc_beat && gnt.last)) fail("main-pipe grant done flag");
+    main_done_count += gnt_done;
+    if (uc_beat) begin
+      if (!gnt_valid || gnt.tag != uc_gnt_tag || gnt.op != uc_gnt_op || gnt.err != uc_gnt_err ||
+          gnt.exokay != uc_gnt_exokay || gnt.data != uc_gnt_data || !gnt.last)
+        fail("uncached grant beat differs");
+      uc_gnt_count++;
+    end else if (gnt_valid) begin
       if (grant_queue.size() == 0) begin
         fail("grant beat with no grant handed over");
       end else begin
@@ -307,6 +367,7 @@ module tb_inner_port #(
     end else if (grant_queue.size() != 0 && grant_queue[0].handed < cycle) begin
       fail("grant waiting but no beat sent");
     end
+    uc_gnt_taken_prev = uc_beat;
 
     // MODEL UPDATE AT THE EDGE
     acq_fire = acq_valid && acq_ready;
@@ -314,11 +375,12 @@ module tb_inner_port #(
       acq_queue.push_back(acq);
       acq_count++;
     end
-    if (req_fire) begin
+    if (req_fire || uc_fire) begin
       void'(acq_queue.pop_front());
       req_count++;
+      uc_acq_count += uc_fire;
     end
-    acq_level      = acq_level + acq_fire - req_fire;
+    acq_level      = acq_level + acq_fire - req_fire - uc_fire;
     acq_ready_prev = acq_ready;
     if (track_valid) unacked.push_back(track_line);
     if (hand_over) begin
@@ -345,6 +407,7 @@ module tb_inner_port #(
   endtask
 
   // The port enable is registered once for the acquire ready and twice for the track ready
+  logic uc_gnt_taken_prev;
   logic enable_q_model;
   logic enable_qq_model;
 
@@ -358,6 +421,7 @@ module tb_inner_port #(
     enable_q_model  = 1'b0;
     enable_qq_model = 1'b0;
     acq_ready_prev  = 1'b0;
+    uc_gnt_taken_prev = 1'b0;
     pressure        = 30;
     model_reset();
 
@@ -390,6 +454,7 @@ module tb_inner_port #(
         enable_q_model  = 1'b0;
         enable_qq_model = 1'b0;
         acq_ready_prev  = 1'b0;
+        uc_gnt_taken_prev = 1'b0;
         acq_valid       = 1'b0;
       end
     end
@@ -402,6 +467,8 @@ module tb_inner_port #(
       gnt_in_valid = 1'b0;
       track_valid  = 1'b0;
       req_ready    = 1'b1;
+      uc_ready     = 1'b1;
+      uc_gnt_valid = 1'b0;
       if (decided.size() != 0 && gnt_in_ready) begin
         gnt_in_valid = 1'b1;
         gnt_in_track = decided_track[0];
@@ -432,10 +499,11 @@ module tb_inner_port #(
       fail("grants left unacknowledged after the drain");
 
     $display(
-        "acquires %0d/%0d, grants %0d, beats %0d, acks %0d, lookup hits %0d, next-cycle first beats %0d",
-        acq_count, req_count, grant_count, beat_count, ack_count, lookup_hits, first_beat_checks);
+        "acquires %0d/%0d (%0d uncached), grants %0d (%0d uncached, %0d main done), beats %0d, acks %0d, lookup hits %0d, next-cycle first beats %0d",
+        acq_count, req_count, uc_acq_count, grant_count, uc_gnt_count, main_done_count,
+        beat_count, ack_count, lookup_hits, first_beat_checks);
     if (acq_count < Cycles / 10 || grant_count < Cycles / 20 || ack_count < Cycles / 40 ||
-        first_beat_checks == 0)
+        first_beat_checks == 0 || uc_acq_count < Cycles / 100 || uc_gnt_count < Cycles / 100)
       fail("too little traffic");
     if (errors == 0) $display("PASS tb_inner_port build %0d", Build);
     else $display("FAIL tb_inner_port build %0d: %0d errors", Build, errors);

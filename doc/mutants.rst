@@ -184,6 +184,6 @@ Rows not yet in CI
 
 Row 10, in the ``pipe`` replay queue, survived ``tb_pipe_replay``, which does not check the error flag of a load woken by a failed fill. The top-level test ``feat_replay_err`` makes several loads wait on one fill that fails and checks that each gets ``DZ_ERR_BUS``. Run by hand with ``--ids 10``, it killed the row (14 errors), so row 10 is in CI with that test.
 
-Rows 6, 15, 20 and 27 are in ``dz_pipe_main_decide`` and ``dz_amo_unit``, which no unit test instantiates. They were run by hand with ``--ids`` against ``feat_flush``, the whole-cache flush test, which fills every way of six sets and dirties the lines with store and AMO hits. Rows 6 and 15 survived it and stay out of CI until a test catches them. The runs of rows 20 and 27 did not finish, so they stay out of CI too. Row 17, in the flush walk of ``dz_maint_engine``, is in CI with ``maint_flush_b0``, whose unit test checks that a flush visits every set and way once, in order, and ends only after its writebacks. Rows 11 and 19, in ``dz_pipe_l2_main``, wait for tests at the L2 top level. Each top-level row costs one testbench build in ``make mutants``.
+Rows 6, 15, 20 and 27 are in ``dz_pipe_main_decide`` and ``dz_amo_unit``, which no unit test instantiates. They were run by hand with ``--ids`` against ``feat_flush``, the whole-cache flush test, which fills every way of six sets and dirties the lines with store and AMO hits. Rows 6 and 15 survived it and stay out of CI until a test catches them. The runs of rows 20 and 27 did not finish, so they stay out of CI too. Row 17, in the flush walk of ``dz_maint_engine``, is in CI with ``maint_flush_b0``, whose unit test checks that a flush visits every set and way once, in order, and ends only after its writebacks. Rows 11 and 19, in ``dz_pipe_l2_main_decide``, wait for tests at the L2 top level. Each top-level row costs one testbench build in ``make mutants``.
 
 Rows 5, 25 and 30 were also run once by hand with ``--ids`` and were killed.

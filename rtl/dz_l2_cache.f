@@ -5,6 +5,7 @@ rtl/pipe/dz_pipe_pkg.sv
 rtl/mshr/dz_mshr_pkg.sv
 rtl/evict/dz_evict_pkg.sv
 rtl/inner/dz_inner_pkg.sv
+rtl/pipe/dz_pipe_l2_pkg.sv
 rtl/prim/dz_find_first.sv
 rtl/prim/dz_onehot_to_bin.sv
 rtl/prim/dz_fifo.sv
@@ -36,6 +37,9 @@ rtl/inner/dz_inner_probe.sv
 rtl/pipe/dz_pipe_snoop_resp.sv
 rtl/pipe/dz_pipe_l2_replay.sv
 rtl/pipe/dz_pipe_l2_snoop.sv
+rtl/pipe/dz_pipe_l2_main_arb.sv
+rtl/pipe/dz_pipe_l2_main_decide.sv
+rtl/pipe/dz_pipe_l2_main_commit.sv
 rtl/pipe/dz_pipe_l2_main.sv
 rtl/top/dz_l2_cache.sv
 rtl/top/dz_l2_build.sv

@@ -1,0 +1,800 @@
+// L2 main pipe stages 1 and 2: tag and table lookups, tag compare, directory, victim choice and the decision.
+module dz_pipe_l2_main_decide #(
+    parameter  dz_pkg::dz_cfg_t Cfg          = dz_pkg::DzL2Default,
+    parameter  type             op_t         = logic,
+    parameter  type             decision_t   = logic,
+    parameter  int unsigned     ProbeEntries = 4,
+    localparam int unsigned     Ways         = Cfg.ways,
+    localparam int unsigned     WayBits      = dz_pkg::dz_way_bits(Cfg),
+    localparam int unsigned     TreeBits     = (1 << WayBits) - 1,
+    localparam int unsigned     SetBits      = dz_pkg::dz_index_bits(Cfg),
+    localparam int unsigned     TagBits      = dz_pkg::dz_tag_bits(Cfg),
+    localparam int unsigned     LineAddr     = dz_pkg::dz_line_addr_bits(Cfg),
+    localparam int unsigned     Ports        = Cfg.inner_ports,
+    localparam int unsigned     DirBits      = Cfg.inner_ports + 1,
+    localparam int unsigned     Mshrs        = Cfg.mshrs,
+    localparam int unsigned     MshrBits     = dz_pkg::dz_mshr_bits(Cfg),
+    localparam int unsigned     EvictBits    = dz_pkg::dz_log2(Cfg.evict_entries),
+    localparam int unsigned     EvictCount   = $clog2(Cfg.evict_entries + 1),
+    localparam int unsigned     SlotBits     = dz_pkg::dz_log2(Cfg.snoop_entries),
+    localparam int unsigned     ProbeBits    = dz_pkg::dz_log2(ProbeEntries),
+    localparam int unsigned     WaitBits     = 5
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic init_active_i,
+    // Operations in stages 1 and 2; each stage reads only part of the record
+    input logic s1_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input op_t s1_op_i,
+    input logic s2_valid_i,
+    input op_t s2_op_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // Stage-3 and stage-4 results of this cycle
+    input logic [SetBits-1:0] s3_set_i,
+    input logic [LineAddr-1:0] s3_line_i,
+    input logic s3_tag_wr_i,
+    input logic [WayBits-1:0] s3_tag_way_i,
+    input logic [TagBits-1:0] s3_tag_value_i,
+    input dz_pkg::dz_state_e s3_tag_state_i,
+    input logic [DirBits-1:0] s3_tag_dir_i,
+    input logic s3_plru_wr_i,
+    input logic [TreeBits-1:0] s3_plru_bits_i,
+    input logic s3_mshr_alloc_i,
+    input logic s3_prb_alloc_i,
+    input logic [LineAddr-1:0] s3_prb_line_i,
+    input logic s3_victim_i,
+    input logic [LineAddr-1:0] s3_victim_line_i,
+    input logic s4_victim_i,
+    input logic [LineAddr-1:0] s4_victim_line_i,
+    // Decision
+    output decision_t s2_dec_o,
+    output logic [EvictBits-1:0] s2_ev_idx_o,
+    // Probe table
+    input logic prb_ready_i,
+    output logic [1:0] prb_busy_valid_o,
+    output logic [LineAddr-1:0] prb_busy_line_o[2],
+    output logic [LineAddr-1:0] prb_lk_line_o,
+    input logic prb_lk_hit_i,
+    input logic [ProbeBits-1:0] prb_lk_idx_i,
+    output logic [SlotBits-1:0] prb_lk_owner_o,
+    output logic prb_lk_snoop_o,
+    input logic prb_lk_own_hit_i,
+    input logic prb_lk_other_hit_i,
+    input logic [ProbeBits-1:0] prb_lk_other_idx_i,
+    input logic [ProbeEntries-1:0] prb_ent_valid_i,
+    input logic [LineAddr-1:0] prb_ent_line_i[ProbeEntries],
+    // Tag array and PLRU reads
+    output logic tag_rd_en_o,
+    output logic [SetBits-1:0] tag_rd_set_o,
+    input logic [Ways-1:0][TagBits-1:0] tag_rd_tag_i,
+    input dz_pkg::dz_state_e [Ways-1:0] tag_rd_state_i,
+    input logic [Ways-1:0][DirBits-1:0] tag_rd_dir_i,
+    input logic [Ways-1:0] tag_rd_ue_i,
+    output logic plru_rd_en_o,
+    output logic [SetBits-1:0] plru_rd_set_o,
+    input logic [TreeBits-1:0] plru_rd_bits_i,
+    // MSHR file
+    output logic [LineAddr-1:0] mshr_lk_line_o,
+    input logic mshr_lk_hit_i,
+    input logic [MshrBits-1:0] mshr_lk_idx_i,
+    output logic [SetBits-1:0] mshr_rsv_set_o,
+    input logic [Ways-1:0] mshr_rsv_way_mask_i,
+    input dz_mshr_pkg::dz_mshr_op_e [Mshrs-1:0] mshr_ent_op_i,
+    input dz_mshr_pkg::dz_mshr_phase_e [Mshrs-1:0] mshr_ent_phase_i,
+    input logic [Mshrs-1:0] mshr_ent_lost_i,
+    input logic mshr_free_valid_i,
+    input logic [MshrBits-1:0] mshr_free_idx_i,
+    // Eviction buffer
+    output logic [LineAddr-1:0] ev_lk_line_o,
+    input logic ev_lk_hit_i,
+    input logic [EvictBits-1:0] ev_lk_idx_i,
+    input dz_pkg::dz_state_e ev_lk_state_i,
+    input logic ev_lk_committed_i,
+    input logic [EvictCount-1:0] ev_free_count_i,
+    // ACE master RACK
+    output logic [LineAddr-1:0] rack_pend_line_o,
+    input logic rack_pend_hit_i
+);
+
+  import dz_pkg::*;
+  import dz_pipe_pkg::*;
+  import dz_mshr_pkg::*;
+  import dz_evict_pkg::*;
+  import dz_inner_pkg::*;
+  import dz_pipe_l2_pkg::*;
+
+  localparam logic [2:0] CondProbe = DzL2CondProbe;
+  localparam logic [2:0] CondWay = DzL2CondWay;
+
+  logic [SetBits-1:0] s1_set;
+  logic [SetBits-1:0] s2_set;
+
+  assign s1_set           = s1_op_i.line[SetBits-1:0];
+  assign s2_set           = s2_op_i.line[SetBits-1:0];
+
+  // STAGE 1: READS AND LOOKUPS
+  assign tag_rd_en_o      = s1_valid_i;
+  assign tag_rd_set_o     = s1_set;
+  assign plru_rd_en_o     = s1_valid_i;
+  assign plru_rd_set_o    = s1_set;
+  assign mshr_lk_line_o   = s1_op_i.line;
+  assign mshr_rsv_set_o   = s1_set;
+  assign ev_lk_line_o     = s1_op_i.line;
+  assign rack_pend_line_o = s1_op_i.line;
+  assign prb_lk_line_o    = s1_op_i.line;
+  assign prb_busy_valid_o = {s2_valid_i, s1_valid_i};
+  assign prb_busy_line_o  = '{s1_op_i.line, s2_op_i.line};
+  assign prb_lk_owner_o   = SlotBits'(s1_op_i.idx);
+  assign prb_lk_snoop_o   = s1_op_i.kind == OP_SNOOP;
+
+
+  logic                      s2_mshr_hit_q;
+  logic      [ MshrBits-1:0] s2_mshr_idx_q;
+  logic      [     Ways-1:0] s2_rsv_q;
+  logic                      s2_ev_hit_q;
+  logic      [EvictBits-1:0] s2_ev_idx_q;
+  dz_state_e                 s2_ev_state_q;
+  logic                      s2_ev_committed_q;
+  logic                      s2_rack_hit_q;
+  logic                      s2_prb_hit_q;
+  logic      [ProbeBits-1:0] s2_prb_idx_q;
+  logic                      s2_prb_own_q;
+  logic                      s2_prb_other_q;
+  logic      [ProbeBits-1:0] s2_prb_other_idx_q;
+  logic                      s2_collide_q;  // line leaving for, or entering, a table this cycle
+  logic                      s2_byp_tag_q;
+  logic      [  WayBits-1:0] s2_byp_way_q;
+  logic      [  TagBits-1:0] s2_byp_tag_value_q;
+  dz_state_e                 s2_byp_state_q;
+  logic      [  DirBits-1:0] s2_byp_dir_q;
+  logic                      s2_byp_plru_q;
+  logic      [ TreeBits-1:0] s2_byp_plru_bits_q;
+
+  // MSHRs, probe jobs and victims entered in stage 3 or 4 are not yet in the lookups
+  logic                      s1_collide;
+
+  assign s1_collide = (s3_mshr_alloc_i && (s3_line_i == s1_op_i.line)) ||
+                      (s3_prb_alloc_i && (s3_prb_line_i == s1_op_i.line)) ||
+                      (s3_victim_i && (s3_victim_line_i == s1_op_i.line)) ||
+                      (s4_victim_i && (s4_victim_line_i == s1_op_i.line));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_mshr_hit_q      <= 1'b0;
+      s2_mshr_idx_q      <= '0;
+      s2_rsv_q           <= '0;
+      s2_ev_hit_q        <= 1'b0;
+      s2_ev_idx_q        <= '0;
+      s2_ev_state_q      <= DZ_STATE_I;
+      s2_ev_committed_q  <= 1'b0;
+      s2_rack_hit_q      <= 1'b0;
+      s2_prb_hit_q       <= 1'b0;
+      s2_prb_idx_q       <= '0;
+      s2_prb_own_q       <= 1'b0;
+      s2_prb_other_q     <= 1'b0;
+      s2_prb_other_idx_q <= '0;
+      s2_collide_q       <= 1'b0;
+      s2_byp_tag_q       <= 1'b0;
+      s2_byp_way_q       <= '0;
+      s2_byp_tag_value_q <= '0;
+      s2_byp_state_q     <= DZ_STATE_I;
+      s2_byp_dir_q       <= '0;
+      s2_byp_plru_q      <= 1'b0;
+      s2_byp_plru_bits_q <= '0;
+    end else if (s1_valid_i) begin
+      s2_mshr_hit_q      <= mshr_lk_hit_i;
+      s2_mshr_idx_q      <= mshr_lk_idx_i;
+      s2_rsv_q           <= mshr_rsv_way_mask_i;
+      s2_ev_hit_q        <= ev_lk_hit_i;
+      s2_ev_idx_q        <= ev_lk_idx_i;
+      s2_ev_state_q      <= ev_lk_state_i;
+      s2_ev_committed_q  <= ev_lk_committed_i;
+      s2_rack_hit_q      <= rack_pend_hit_i;
+      s2_prb_hit_q       <= prb_lk_hit_i;
+      s2_prb_idx_q       <= prb_lk_idx_i;
+      s2_prb_own_q       <= prb_lk_own_hit_i;
+      s2_prb_other_q     <= prb_lk_other_hit_i;
+      s2_prb_other_idx_q <= prb_lk_other_idx_i;
+      s2_collide_q       <= s1_collide;
+      s2_byp_tag_q       <= s3_tag_wr_i && (s3_set_i == s1_set);
+      s2_byp_way_q       <= s3_tag_way_i;
+      s2_byp_tag_value_q <= s3_tag_value_i;
+      s2_byp_state_q     <= s3_tag_state_i;
+      s2_byp_dir_q       <= s3_tag_dir_i;
+      s2_byp_plru_q      <= s3_plru_wr_i && (s3_set_i == s1_set);
+      s2_byp_plru_bits_q <= s3_plru_bits_i;
+    end
+  end
+
+  // STAGE 2: COMPARE
+  logic      [    Ways-1:0][TagBits-1:0] s2_tags;
+  dz_state_e [    Ways-1:0]              s2_states;
+  logic      [    Ways-1:0][DirBits-1:0] s2_dirs;
+  logic      [    Ways-1:0]              s2_ue;
+  logic      [TreeBits-1:0]              s2_plru;
+
+  always_comb begin
+    for (int unsigned way = 0; way < Ways; way++) begin
+      if (s2_byp_tag_q && (WayBits'(way) == s2_byp_way_q)) begin
+        s2_tags[way]   = s2_byp_tag_value_q;
+        s2_states[way] = s2_byp_state_q;
+        s2_dirs[way]   = s2_byp_dir_q;
+        s2_ue[way]     = 1'b0;
+      end else begin
+        s2_tags[way]   = tag_rd_tag_i[way];
+        s2_states[way] = tag_rd_state_i[way];
+        s2_dirs[way]   = tag_rd_dir_i[way];
+        s2_ue[way]     = tag_rd_ue_i[way];
+      end
+      // Lines are all Invalid while the reset sweep runs
+      if (init_active_i) begin
+        s2_states[way] = DZ_STATE_I;
+        s2_dirs[way]   = '0;
+      end
+    end
+    s2_plru = s2_byp_plru_q ? s2_byp_plru_bits_q : plru_rd_bits_i;
+  end
+
+  logic      [TagBits-1:0] s2_tag;
+  logic      [   Ways-1:0] s2_hit_vec;
+  logic                    s2_hit;
+  logic      [WayBits-1:0] s2_hit_way;
+  dz_state_e               s2_hit_state;
+  logic      [DirBits-1:0] s2_hit_dir;
+
+  assign s2_tag = s2_op_i.line[LineAddr-1:SetBits];
+
+  for (genvar way = 0; way < Ways; way++) begin : gen_compare
+    assign s2_hit_vec[way] = (s2_states[way] != DZ_STATE_I) && !s2_ue[way] &&
+                             (s2_tags[way] == s2_tag);
+  end
+
+  dz_find_first #(
+      .N(Ways)
+  ) u_hit_way (
+      .in_i    (s2_hit_vec),
+      .onehot_o(),
+      .index_o (s2_hit_way),
+      .valid_o (s2_hit)
+  );
+
+  assign s2_hit_state = s2_hit ? s2_states[s2_hit_way] : DZ_STATE_I;
+  assign s2_hit_dir   = s2_hit ? s2_dirs[s2_hit_way] : '0;
+
+  // Victim: an Invalid way first, else PLRU over ways that are free to leave. A way held by an
+  // L1 is taken only when every candidate is, because its probes cost a round trip.
+  logic      [    Ways-1:0] s2_probe_busy;
+  logic      [    Ways-1:0] s2_avail;
+  logic      [    Ways-1:0] s2_unheld;
+  logic      [    Ways-1:0] s2_cand;
+  logic      [    Ways-1:0] s2_invalid;
+  logic      [ WayBits-1:0] s2_invalid_way;
+  logic                     s2_invalid_any;
+  logic      [ WayBits-1:0] s2_plru_way;
+  logic                     s2_plru_any;
+  logic      [ WayBits-1:0] s2_victim_way;
+  logic                     s2_victim_any;
+  dz_state_e                s2_victim_state;
+  logic      [   Ports-1:0] s2_victim_held;
+  logic      [TreeBits-1:0] s2_plru_next;
+  logic      [ WayBits-1:0] s2_touch_way;
+
+  always_comb begin
+    for (int unsigned way = 0; way < Ways; way++) begin
+      s2_probe_busy[way] = 1'b0;
+      for (int unsigned entry = 0; entry < ProbeEntries; entry++) begin
+        s2_probe_busy[way] |= prb_ent_valid_i[entry] &&
+                              (prb_ent_line_i[entry] == {s2_tags[way], s2_set});
+      end
+      s2_avail[way]  = !s2_rsv_q[way] && (s2_states[way] != DZ_STATE_PD) && !s2_ue[way] &&
+                       !s2_probe_busy[way];
+      s2_unheld[way] = s2_avail[way] &&
+                       ((s2_states[way] == DZ_STATE_I) || (s2_dirs[way][Ports-1:0] == '0));
+    end
+    s2_cand    = (s2_unheld != '0) ? s2_unheld : s2_avail;
+    s2_invalid = s2_cand;
+    for (int unsigned way = 0; way < Ways; way++) begin
+      s2_invalid[way] = s2_cand[way] && (s2_states[way] == DZ_STATE_I);
+    end
+  end
+
+  dz_find_first #(
+      .N(Ways)
+  ) u_invalid_way (
+      .in_i    (s2_invalid),
+      .onehot_o(),
+      .index_o (s2_invalid_way),
+      .valid_o (s2_invalid_any)
+  );
+
+  dz_tag_plru_tree #(
+      .Cfg(Cfg)
+  ) u_plru_tree (
+      .bits_i        (s2_plru),
+      .touch_way_i   (s2_touch_way),
+      .bits_o        (s2_plru_next),
+      .avail_i       (s2_cand),
+      .victim_way_o  (s2_plru_way),
+      .victim_valid_o(s2_plru_any)
+  );
+
+  logic s2_all_poisoned;
+
+  always_comb begin
+    s2_all_poisoned = 1'b1;
+    for (int unsigned way = 0; way < Ways; way++) begin
+      s2_all_poisoned &= (s2_states[way] == DZ_STATE_PD) || s2_ue[way];
+    end
+  end
+
+  assign s2_victim_way   = s2_invalid_any ? s2_invalid_way : s2_plru_way;
+  assign s2_victim_any   = s2_invalid_any || s2_plru_any;
+  assign s2_victim_state = s2_states[s2_victim_way];
+  assign s2_victim_held  = (s2_victim_state == DZ_STATE_I) ? '0 :
+                           s2_dirs[s2_victim_way][Ports-1:0];
+  assign s2_touch_way    = (s2_op_i.kind == OP_INSTALL) ? s2_op_i.way : s2_hit_way;
+
+  // Resources taken in stage 3 and 4 are not yet in the registered counts
+  logic s2_mshr_free;
+  logic s2_ev_free;
+
+  assign s2_mshr_free = mshr_free_valid_i && !s3_mshr_alloc_i;
+  assign s2_ev_free   = (ev_free_count_i > (EvictCount'(s3_victim_i) + EvictCount'(s4_victim_i)));
+
+  // Snoop answers from the array and from an eviction entry
+  logic [4:0] s2_snp_cr;
+  dz_state_e s2_snp_state;
+  logic [4:0] s2_ev_cr;
+  dz_state_e s2_ev_next;
+
+  dz_pipe_snoop_resp u_snoop_array (
+      .snoop_i(s2_op_i.snoop),
+      .state_i(s2_hit_state),
+      .cr_o   (s2_snp_cr),
+      .state_o(s2_snp_state)
+  );
+
+  dz_pipe_snoop_resp u_snoop_evict (
+      .snoop_i(s2_op_i.snoop),
+      .state_i(s2_ev_state_q),
+      .cr_o   (s2_ev_cr),
+      .state_o(s2_ev_next)
+  );
+
+  // The same snoop on the line made dirty by an L1's data: the answer when a probed L1 sends
+  // data, and the state a merge of that data writes
+  logic [4:0] s2_snp_cr_dirty;
+  dz_state_e s2_snp_state_dirty;
+  dz_state_e s2_hit_dirty;
+
+  always_comb begin
+    case (s2_hit_state)
+      DZ_STATE_UC: s2_hit_dirty = DZ_STATE_UD;
+      DZ_STATE_SC: s2_hit_dirty = DZ_STATE_SD;
+      default:     s2_hit_dirty = s2_hit_state;
+    endcase
+  end
+
+  dz_pipe_snoop_resp u_snoop_dirty (
+      .snoop_i(s2_op_i.snoop),
+      .state_i(s2_hit_dirty),
+      .cr_o   (s2_snp_cr_dirty),
+      .state_o(s2_snp_state_dirty)
+  );
+
+  // The answer when a probed L1 sends poisoned data: the poisoned-line row. The line stays
+  // here poisoned, so a ReadShared is answered as a ReadClean: the L1 keeps its Shared copy
+  // and the L2 must keep the line it is included in.
+  logic [3:0] s2_poison_snoop;
+  logic [4:0] s2_snp_cr_poison;
+
+  assign s2_poison_snoop = (s2_op_i.snoop == AcSnoopReadShared) ? AcSnoopReadClean : s2_op_i.snoop;
+
+  dz_pipe_snoop_resp u_snoop_poison (
+      .snoop_i(s2_poison_snoop),
+      .state_i(DZ_STATE_PD),
+      .cr_o   (s2_snp_cr_poison),
+      .state_o()
+  );
+
+  // Directory decision of the operation
+  dz_dir_req_e               s2_dir_req;
+  logic        [DirBits-1:0] s2_dir_in;
+  logic                      s2_l2_unique;
+  logic        [  Ports-1:0] s2_dir_probe;
+  dz_prb_op_e                s2_dir_probe_op;
+  logic        [DirBits-1:0] s2_dir_next;
+  dz_grant_e                 s2_dir_grant;
+  logic                      s2_dir_data;
+  logic                      s2_dir_need_unique;
+  logic                      s2_dir_wait;
+  dz_state_e                 s2_inst_next;
+
+  function automatic dz_dir_req_e acq_dir_req(dz_acq_op_e op);
+    case (op)
+      DZ_ACQ_GET_SHARED: return DZ_DIR_GET_SHARED;
+      DZ_ACQ_GET_UNIQUE: return DZ_DIR_GET_UNIQUE;
+      DZ_ACQ_UPGRADE:    return DZ_DIR_UPGRADE;
+      DZ_ACQ_ZERO:       return DZ_DIR_ZERO;
+      default:           return DZ_DIR_NONE;
+    endcase
+  endfunction
+
+  // State an install writes: a CleanUnique keeps the line's dirtiness
+  always_comb begin
+    s2_inst_next = s2_op_i.inst_state;
+    if (mshr_ent_op_i[MshrBits'(s2_op_i.idx)] == DZ_MSHR_CLEAN_UNIQUE) begin
+      s2_inst_next = dz_state_dirty(s2_states[s2_op_i.way]) ? DZ_STATE_UD : DZ_STATE_UC;
+    end
+  end
+
+  always_comb begin
+    s2_dir_req   = DZ_DIR_NONE;
+    s2_dir_in    = s2_hit_dir;
+    s2_l2_unique = s2_hit && dz_state_unique(s2_hit_state);
+    case (s2_op_i.kind)
+      OP_INSTALL: begin
+        s2_dir_req = acq_dir_req(s2_op_i.acq_op);
+        s2_dir_in    = (mshr_ent_op_i[MshrBits'(s2_op_i.idx)] == DZ_MSHR_CLEAN_UNIQUE) ?
+                       s2_dirs[s2_op_i.way] : '0;
+        s2_l2_unique = dz_state_unique(s2_inst_next);
+      end
+      OP_ACQ:   s2_dir_req = acq_dir_req(s2_op_i.acq_op);
+      OP_PUT:   s2_dir_req = DZ_DIR_PUT;
+      OP_SNOOP: s2_dir_req = dz_dir_snoop_kind(s2_op_i.snoop);
+      default:  s2_dir_req = DZ_DIR_NONE;
+    endcase
+  end
+
+  dz_inner_dir #(
+      .Cfg(Cfg)
+  ) u_dir (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .valid_i      (s2_valid_i && (s2_hit || (s2_op_i.kind == OP_INSTALL)) && !init_active_i),
+      .dir_i        (s2_dir_in),
+      .req_i        (s2_dir_req),
+      .src_i        (s2_op_i.src),
+      .l2_unique_i  (s2_l2_unique),
+      .probe_mask_o (s2_dir_probe),
+      .probe_op_o   (s2_dir_probe_op),
+      .dir_o        (s2_dir_next),
+      .grant_o      (s2_dir_grant),
+      .grant_data_o (s2_dir_data),
+      .need_unique_o(s2_dir_need_unique),
+      .wait_o       (s2_dir_wait)
+  );
+
+  // Directory after the probes alone: probed L1s leave, or lose their Unique bit
+  function automatic logic [DirBits-1:0] dir_after_probe(logic [DirBits-1:0] dir,
+                                                         logic [Ports-1:0] mask, dz_prb_op_e op);
+    logic [DirBits-1:0] next;
+    next = dir;
+    if (op == DZ_PRB_INVAL) begin
+      next[Ports-1:0] = dir[Ports-1:0] & ~mask;
+      next[Ports]     = 1'b0;
+    end else if (op == DZ_PRB_SHARED) begin
+      next[Ports] = 1'b0;
+    end
+    return next;
+  endfunction
+
+  // STAGE 2: DECISION
+  decision_t s2_dec;
+
+  // Probe first, then retry once the probe data is back in the line
+  function automatic decision_t probe_then_wait(decision_t base, logic [WayBits-1:0] way,
+                                                logic [Ports-1:0] mask, dz_prb_op_e op);
+    decision_t dec;
+    dec = base;
+    if (!prb_ready_i) begin
+      dec.rq_cond = DZ_RQ_READY;
+      dec.retry   = 1'b1;
+    end else begin
+      dec.prb_alloc = 1'b1;
+      dec.prb_mask  = mask;
+      dec.prb_op    = op;
+      dec.tag_wr    = 1'b1;
+      dec.tag_way   = way;
+      dec.tag_value = s2_tags[way];
+      dec.tag_state = s2_states[way];
+      dec.tag_dir   = dir_after_probe(s2_dirs[way], mask, op);
+      dec.rq_cond   = CondProbe;
+      dec.retry     = 1'b1;
+    end
+    return dec;
+  endfunction
+
+  // Grant of a line held here, with the new directory bits
+  function automatic decision_t grant_hit(decision_t base, logic [WayBits-1:0] way,
+                                          dz_state_e state, logic data, dz_grant_e grant);
+    decision_t dec;
+    dec           = base;
+    dec.tag_wr    = 1'b1;
+    dec.tag_way   = way;
+    dec.tag_state = state;
+    dec.tag_dir   = s2_dir_next;
+    dec.plru_wr   = 1'b1;
+    dec.data_rd   = data;
+    dec.data_way  = way;
+    dec.grant     = 1'b1;
+    dec.gnt_op    = data ? DZ_GNT_DATA : DZ_GNT_ACK;
+    dec.gnt_grant = grant;
+    dec.gnt_track = 1'b1;
+    dec.gnt_err   = (state == DZ_STATE_PD) ? DZ_ERR_ECC : DZ_ERR_NONE;
+    return dec;
+  endfunction
+
+  always_comb begin
+    s2_dec           = '0;
+    s2_dec.tag_value = s2_tag;
+    s2_dec.plru_bits = s2_plru_next;
+    s2_dec.data_way  = s2_hit_way;
+    s2_dec.snp_cr    = s2_snp_cr;
+    s2_dec.rq_done   = 1'b1;
+    s2_dec.rq_cond   = DZ_RQ_READY;
+    s2_dec.gnt_op    = DZ_GNT_DATA;
+    s2_dec.gnt_grant = DZ_GRANT_SHARED;
+    s2_dec.gnt_err   = DZ_ERR_NONE;
+    case (s2_op_i.kind)
+      OP_INSTALL: begin
+        s2_dec.rack     = 1'b1;
+        s2_dec.mshr_cmd = 1'b1;
+        s2_dec.mshr_idx = MshrBits'(s2_op_i.idx);
+        s2_dec.mshr_op  = DZ_MSHR_CMD_FREE;
+        if (s2_op_i.inst_err) begin
+          // Nothing is installed and the waiter gets the full beat count with the error.
+          // Dirty data that arrived with an error has no other owner: keep it poisoned.
+          s2_dec.mshr_done = 1'b1;
+          s2_dec.grant     = 1'b1;
+          s2_dec.gnt_op    = (s2_op_i.acq_op == DZ_ACQ_ZERO) ? DZ_GNT_ACK : DZ_GNT_DATA;
+          s2_dec.gnt_err   = DZ_ERR_BUS;
+          s2_dec.gnt_track = 1'b1;
+          if (s2_op_i.inst_state == DZ_STATE_PD) begin
+            s2_dec.tag_wr    = 1'b1;
+            s2_dec.tag_way   = s2_op_i.way;
+            s2_dec.tag_state = DZ_STATE_PD;
+            s2_dec.tag_dir   = '0;
+          end
+        end else if ((mshr_ent_op_i[s2_dec.mshr_idx] == DZ_MSHR_CLEAN_UNIQUE) &&
+                     (mshr_ent_lost_i[s2_dec.mshr_idx] || !s2_hit)) begin
+          // The Shared copy was taken while the upgrade was pending: fetch the line again
+          s2_dec.mshr_op  = DZ_MSHR_CMD_REISSUE;
+          s2_dec.mshr_req = DZ_MSHR_READ_UNIQUE;
+        end else begin
+          s2_dec = grant_hit(s2_dec, s2_op_i.way, s2_inst_next, s2_dir_data, s2_dir_grant);
+          s2_dec.mshr_done = 1'b1;
+          if (mshr_ent_op_i[s2_dec.mshr_idx] == DZ_MSHR_MAKE_UNIQUE) begin
+            // Zero: the way holds the zero line before any snoop can see it
+            s2_dec.tag_state = DZ_STATE_UD;
+            s2_dec.zero      = 1'b1;
+            s2_dec.data_wr   = 1'b1;
+          end
+        end
+      end
+
+      OP_SNOOP: begin
+        s2_dec.rq_done   = 1'b0;
+        s2_dec.snp_close = s2_prb_own_q;
+        if (s2_collide_q) begin
+          s2_dec.retry     = 1'b1;
+          s2_dec.snp_close = 1'b0;
+        end else if (s2_prb_other_q) begin
+          // Another probe job of the line goes first, and its data may land in the line
+          s2_dec.snp_park     = 1'b1;
+          s2_dec.snp_park_idx = s2_prb_other_idx_q;
+          s2_dec.snp_close    = 1'b0;
+        end else if (s2_ev_hit_q) begin
+          if (s2_ev_committed_q) begin
+            s2_dec.retry     = 1'b1;
+            s2_dec.snp_close = 1'b0;
+          end else begin
+            s2_dec.snp_cr         = s2_ev_cr;
+            s2_dec.snp_from_evict = 1'b1;
+            if (s2_ev_next == DZ_STATE_I) begin
+              s2_dec.ev_snp     = 1'b1;
+              s2_dec.ev_snp_cmd = DZ_EVICT_SNP_CANCEL;
+            end else if (dz_state_dirty(s2_ev_state_q) && !dz_state_dirty(s2_ev_next)) begin
+              s2_dec.ev_snp = 1'b1;
+              s2_dec.ev_snp_cmd = dz_state_unique(s2_ev_next) ? DZ_EVICT_SNP_TO_CLEAN :
+                  DZ_EVICT_SNP_TO_SHARED_CLEAN;
+            end else if (dz_state_unique(s2_ev_state_q) && !dz_state_unique(s2_ev_next)) begin
+              s2_dec.ev_snp     = 1'b1;
+              s2_dec.ev_snp_cmd = DZ_EVICT_SNP_TO_SHARED;
+            end
+          end
+        end else if (s2_rack_hit_q ||
+                     (s2_mshr_hit_q && (mshr_ent_phase_i[s2_mshr_idx_q] >= DZ_MSHR_FIRST_BEAT))) begin
+          s2_dec.retry     = 1'b1;
+          s2_dec.snp_close = 1'b0;
+        end else if (s2_hit && (s2_dir_probe != '0) && !s2_prb_own_q && !prb_ready_i) begin
+          s2_dec.snp_park     = 1'b1;
+          s2_dec.snp_park_any = 1'b1;
+        end else if (s2_hit) begin
+          s2_dec.tag_wr    = (s2_snp_state != s2_hit_state) || (s2_dir_probe != '0);
+          s2_dec.tag_way   = s2_hit_way;
+          s2_dec.tag_state = s2_snp_state;
+          s2_dec.tag_dir   = (s2_snp_state == DZ_STATE_I) ? '0 : s2_hit_dir;
+          s2_dec.data_rd   = s2_snp_cr[CrDataTransfer];
+          if ((s2_dir_probe != '0) || s2_prb_own_q) begin
+            // The state changes now and the answer waits for the L1s, whose dirty data, if
+            // any, is newer than the line read here. The early probe job may hold such data
+            // even when the directory lists no L1 any more, because an acquire's probe took
+            // the line from the L1 after the early answer. A snoop without an early probe job
+            // opens one now.
+            s2_dec.tag_dir       = (s2_snp_state == DZ_STATE_I) ? '0 : s2_dir_next;
+            s2_dec.snp_wait      = 1'b1;
+            s2_dec.snp_close     = 1'b0;
+            s2_dec.snp_merge     = s2_snp_state != DZ_STATE_I;
+            s2_dec.snp_cr_dirty  = s2_snp_cr_dirty;
+            s2_dec.snp_cr_poison = s2_snp_cr_poison;
+            // A CleanInvalid keeps a line whose L1 data comes back poisoned, so its state is
+            // left for the merge, which follows every answer
+            if (s2_op_i.snoop == AcSnoopCleanInvalid) begin
+              s2_dec.tag_state  = s2_hit_state;
+              s2_dec.tag_dir    = s2_dir_next;
+              s2_dec.snp_merge  = 1'b1;
+              s2_dec.snp_always = 1'b1;
+            end
+            s2_dec.prb_mask  = s2_dir_probe;
+            s2_dec.prb_op    = s2_dir_probe_op;
+            s2_dec.prb_alloc = !s2_prb_own_q;
+            s2_dec.prb_snoop = 1'b1;
+          end
+          // An invalidated Shared copy under a pending upgrade must be fetched again
+          if (s2_mshr_hit_q && (s2_snp_state == DZ_STATE_I)) begin
+            s2_dec.mshr_cmd = 1'b1;
+            s2_dec.mshr_op  = DZ_MSHR_CMD_MARK_LOST;
+            s2_dec.mshr_idx = s2_mshr_idx_q;
+          end
+        end
+      end
+
+      OP_MERGE: begin
+        s2_dec.rq_done = 1'b0;
+        if (s2_hit && s2_op_i.has_data) begin
+          s2_dec.tag_wr = 1'b1;
+          s2_dec.tag_way = s2_hit_way;
+          s2_dec.tag_dir = s2_hit_dir;
+          s2_dec.tag_state = s2_op_i.poison ? DZ_STATE_PD :
+              dz_state_unique(s2_hit_state) ? DZ_STATE_UD : DZ_STATE_SD;
+          if (s2_op_i.snoop_rule && !s2_op_i.poison && (s2_snp_state_dirty != DZ_STATE_I)) begin
+            s2_dec.tag_state = s2_snp_state_dirty;
+          end
+          if (s2_op_i.snoop_rule && !s2_op_i.poison && (s2_snp_state_dirty == DZ_STATE_I)) begin
+            s2_dec.tag_state = DZ_STATE_I;
+            s2_dec.tag_dir   = '0;
+          end
+          s2_dec.data_wr  = 1'b1;
+          s2_dec.data_way = s2_hit_way;
+        end else if (s2_hit && s2_op_i.snoop_rule) begin
+          // No L1 data: the snoop's change of the L2 copy, left to this merge
+          s2_dec.tag_wr    = 1'b1;
+          s2_dec.tag_way   = s2_hit_way;
+          s2_dec.tag_state = s2_snp_state;
+          s2_dec.tag_dir   = (s2_snp_state == DZ_STATE_I) ? '0 : s2_hit_dir;
+        end
+      end
+
+      OP_PUT: begin
+        // A Put whose line has left was already merged by the probe table: drop it
+        s2_dec.rq_done = 1'b0;
+        if (s2_hit) begin
+          s2_dec.tag_wr    = 1'b1;
+          s2_dec.tag_way   = s2_hit_way;
+          s2_dec.tag_state = s2_hit_state;
+          s2_dec.tag_dir   = s2_dir_next;
+          if (s2_op_i.has_data) begin
+            s2_dec.tag_state = s2_op_i.poison ? DZ_STATE_PD :
+                dz_state_unique(s2_hit_state) ? DZ_STATE_UD : DZ_STATE_SD;
+            s2_dec.data_wr = 1'b1;
+            s2_dec.data_way = s2_hit_way;
+          end
+        end
+      end
+
+      OP_ACQ: begin
+        s2_dec.rq_done = 1'b0;
+        if (s2_dir_req == DZ_DIR_NONE) begin
+          // Uncached accesses and cache-block operations are not served by this pipe yet
+          s2_dec.rq_done = 1'b1;
+          s2_dec.grant   = 1'b1;
+          s2_dec.gnt_op  = (s2_op_i.acq_op == DZ_ACQ_UC_READ) ? DZ_GNT_UDATA : DZ_GNT_ACK;
+          s2_dec.gnt_err = DZ_ERR_BUS;
+        end else if (s2_collide_q) begin
+          s2_dec.retry = 1'b1;
+        end else if (s2_prb_hit_q) begin
+          s2_dec.rq_cond = CondProbe;
+          s2_dec.rq_wait = WaitBits'(s2_prb_idx_q);
+        end else if (s2_ev_hit_q) begin
+          s2_dec.rq_cond = DZ_RQ_EVICT;
+          s2_dec.rq_wait = WaitBits'(s2_ev_idx_q);
+        end else if (s2_mshr_hit_q) begin
+          s2_dec.rq_cond = DZ_RQ_MSHR;
+          s2_dec.rq_wait = WaitBits'(s2_mshr_idx_q);
+        end else if (s2_hit) begin
+          if (s2_dir_wait) begin
+            // The L1's Put of this line is still on its way
+            s2_dec.retry = 1'b1;
+          end else if (s2_dir_probe != '0) begin
+            s2_dec = probe_then_wait(s2_dec, s2_hit_way, s2_dir_probe, s2_dir_probe_op);
+          end else if (s2_dir_need_unique && !s2_l2_unique) begin
+            // Make the line Unique on ACE, no victim; the install grants it
+            if (!s2_mshr_free) begin
+              s2_dec.rq_cond = DZ_RQ_ANY_MSHR;
+            end else begin
+              s2_dec.mshr_cmd  = 1'b1;
+              s2_dec.mshr_op   = DZ_MSHR_CMD_ALLOC;
+              s2_dec.mshr_idx  = mshr_free_idx_i;
+              s2_dec.mshr_way  = s2_hit_way;
+              s2_dec.mshr_req  = DZ_MSHR_CLEAN_UNIQUE;
+              s2_dec.waiter_wr = 1'b1;
+              s2_dec.rq_done   = 1'b1;
+            end
+          end else begin
+            s2_dec = grant_hit(s2_dec, s2_hit_way, s2_hit_state, s2_dir_data, s2_dir_grant);
+            s2_dec.rq_done = 1'b1;
+          end
+        end else if (s2_all_poisoned) begin
+          // The lost line may be the one asked for, and it may have been dirty
+          s2_dec.rq_done   = 1'b1;
+          s2_dec.grant     = 1'b1;
+          s2_dec.gnt_op    = (s2_op_i.acq_op == DZ_ACQ_ZERO) ? DZ_GNT_ACK : DZ_GNT_DATA;
+          s2_dec.gnt_err   = DZ_ERR_ECC;
+          s2_dec.gnt_track = 1'b1;
+        end else if (!s2_mshr_free) begin
+          s2_dec.rq_cond = DZ_RQ_ANY_MSHR;
+        end else if (!s2_victim_any) begin
+          s2_dec.rq_cond = CondWay;
+        end else if (s2_victim_held != '0) begin
+          // Back-invalidate the victim's L1 copies before it may leave
+          s2_dec = probe_then_wait(s2_dec, s2_victim_way, s2_victim_held, DZ_PRB_INVAL);
+        end else if ((s2_victim_state != DZ_STATE_I) && !s2_ev_free) begin
+          s2_dec.rq_cond = CondWay;
+        end else begin
+          s2_dec.mshr_cmd = 1'b1;
+          s2_dec.mshr_op = DZ_MSHR_CMD_ALLOC;
+          s2_dec.mshr_idx = mshr_free_idx_i;
+          s2_dec.mshr_way = s2_victim_way;
+          s2_dec.mshr_req  = (s2_op_i.acq_op == DZ_ACQ_ZERO) ? DZ_MSHR_MAKE_UNIQUE :
+                             (s2_op_i.acq_op == DZ_ACQ_GET_SHARED) ? DZ_MSHR_READ_SHARED :
+                             DZ_MSHR_READ_UNIQUE;
+          s2_dec.waiter_wr = 1'b1;
+          s2_dec.rq_done = 1'b1;
+          if (s2_victim_state != DZ_STATE_I) begin
+            s2_dec.victim       = 1'b1;
+            s2_dec.victim_state = s2_victim_state;
+            s2_dec.data_rd      = 1'b1;
+            s2_dec.data_way     = s2_victim_way;
+            s2_dec.tag_wr       = 1'b1;
+            s2_dec.tag_way      = s2_victim_way;
+            s2_dec.tag_value    = s2_tags[s2_victim_way];
+            s2_dec.tag_state    = DZ_STATE_I;
+            s2_dec.tag_dir      = '0;
+          end
+        end
+      end
+
+      default: s2_dec.rq_done = 1'b0;
+    endcase
+  end
+
+
+  assign s2_dec_o    = s2_dec;
+  assign s2_ev_idx_o = s2_ev_idx_q;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s2_valid_i && !init_active_i |-> $onehot0(
+      s2_hit_vec
+  ))
+  else $error("dz_pipe_l2_main_decide: a line hits in two ways");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   s2_valid_i && (s2_op_i.kind == OP_INSTALL) && !s2_op_i.inst_err |->
+                   s2_dir_probe == '0)
+  else $error("dz_pipe_l2_main_decide: install that would need probes");
+`endif
+
+endmodule

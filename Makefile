@@ -3,7 +3,7 @@ SHELL       := bash
 .DEFAULT_GOAL := help
 
 BUILD ?= build
-JOBS  ?= $(shell n=$$(nproc); echo $$(( n < 4 ? n : 4 )))
+JOBS  ?= $(shell nproc)
 
 # Shipped builds by index into dz_pkg::dz_build_cfg, split by variant
 L1_BUILDS ?= 0 2 4 6 7
@@ -129,11 +129,11 @@ coverage:
 formal:
 	@$(call need,sby)
 	@[ -f dv/formal/Makefile ] || { echo "error: dv/formal/Makefile is missing" >&2; exit 1; }
-	$(MAKE) -C dv/formal
+	$(MAKE) -C dv/formal -j $(JOBS)
 
 mutants:
 	@$(call need,verilator); $(call need,python3)
-	python3 scripts/run_mutants.py --out $(BUILD)/mutants
+	python3 scripts/run_mutants.py -j $(JOBS) --out $(BUILD)/mutants
 
 model:
 	@$(call need,rumur)

@@ -34,6 +34,7 @@ fi
 verilator --binary --timing --assert "${coverage_build[@]}" -j "${DZ_VERILATOR_JOBS:-2}" \
   --x-assign unique --x-initial unique \
   -Wno-fatal -Wno-lint -Wno-style \
+  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
   -Irtl/include -Irtl/prim -Mdir "$obj" --top-module "$top" -o "V$top" \
   rtl/lint/verilator.vlt "${build_args[@]}" >"$obj/build.log" 2>&1 || {
   tail -40 "$obj/build.log" >&2

@@ -35,7 +35,7 @@ args=(--binary --timing --assert
   -Wno-fatal -Wno-lint -Wno-style
   -Irtl/include -Irtl/prim -Idv/tb -Idv/tests
   -GBuild="$build" -GNumCaches="$caches"
-  -MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O1"
+  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
   -Mdir "$obj" --top-module dz_tb_top -o Vdz_tb_top
   rtl/lint/verilator.vlt "${rtl_files[@]}"
   dv/model/dz_tb_pkg.sv dv/ace/*.sv dv/agents/*.sv dv/tb/dz_tb_top.sv)

@@ -100,6 +100,23 @@ Eviction and snoops
 - A Zicbom clean leaves the line in the array, dirty, until the WriteClean's B.
 - Snoops enter the main pipe with the priority above. The state change, the CR and a full-line read for CD are produced in stage 3, and CR and CD leave in AC order. A snoop that has to wait is retried, and later snoops may pass it in the pipe while their CR order waits.
 
+Rules from the protocol models
+==============================
+
+The rumur models (``protocol_model.rst``) forced these rules on the plan. Each is in the RTL and in the specification where it is seen at the ports.
+
+- A store-merge entry whose line is lost between its fill and its drain, to a snoop or a replacement, asks for the line again (ReadUnique, CleanUnique or MakeUnique by the state it finds). Without this the entry waits for ever.
+- A partial store waiting on a fill that arrives poisoned (PassDirty with an R error) is dropped with a bus error. A whole-line store clears the poison.
+- A fill install is exempt from the same-set interlock and takes its upgrade and lost-line decisions from the MSHR flags in stage 3, so the MSHR retires within its bound even when a store to the set is already in stage 0.
+- A load that registers on an MSHR checks in stage 2 that the MSHR still holds its line, because the load pipe reads state as it stood at the start of the cycle and can see an MSHR that the install in stage 3 is freeing.
+- A fill install wakes one free-MSHR waiter when it enters stage 0, or in its stage 3 if none waited then. A woken request that does not allocate passes the wake-up on.
+- An LR window is never restarted and none is opened while a snoop to its line waits, so a held snoop waits for one window at most.
+- An eviction entry raises AWVALID only when no snoop to its line is in the main pipe.
+- In the L2, releases of an L1 go before its later acquires, grants wait until no probe of that L1 is open, and a snoop probes again every L1 granted the line since its early probe. Each closes a way in which a presence bit is cleared while the L1 holds the line.
+- The interconnect must write the PassDirty data of a CleanShared, CleanInvalid, CleanUnique or ReadClean snoop to memory ahead of any later write of the line from the snooped master. This is a requirement on the interconnect, stated in the specification.
+
+The L2 model has one line, so a release stuck behind an acquire of another line (design review R7) is not modelled. That case rests on the release-before-acquire rule above and on the L2 tests.
+
 Budgets
 =======
 

@@ -691,7 +691,36 @@ UcRead and UcWrite bypass the arrays and follow the rules of the core port's NC 
 - These grants are not acknowledged with ``gnt_ack``. One goes to the L1 between two line grants and may delay the next line grant by one cycle.
 - An L1 has at most two NC or device acquires in flight in the L2. A further one waits at the head of that L1's acquire queue, and acquires behind it wait too.
 
-Parts of this section are not built in the L2 yet: Clean, Flush and Inval are answered with ``DZ_ERR_BUS`` and have no effect. The known issues list them.
+Cache-block operations from the L1s
+-----------------------------------
+
+Clean, Flush and Inval probe the L1 copies first and then act on the L2 line as the core port's CBO table gives for the L1 (Inval is performed as a Flush). Zero is granted like an Upgrade, as above.
+
+.. list-table:: Inner-port CBOs
+   :header-rows: 1
+
+   * - Acquire
+     - L1 probes
+     - L2 line dirty
+     - L2 line clean
+     - Broadcast on AR, after the write's B
+   * - Clean
+     - an L1 that may hold the line Unique, to Shared
+     - WriteClean, the line stays here clean
+     - no write
+     - CleanShared, unless the L2 holds the line Unique
+   * - Flush, Inval
+     - every L1 holding the line, Inval
+     - WriteBack, the line is invalidated
+     - invalidated (Evict when ``CTRL.EVICT_EN`` is set)
+     - CleanInvalid, unless the L2 held the line Unique
+
+A line the L2 does not hold is not probed and gets the broadcast alone. The acknowledge (``DZ_GNT_ACK``, not acknowledged with ``gnt_ack``) is sent when the B of the write and the R of the broadcast have arrived, with ``DZ_ERR_BUS`` when either had an error. A poisoned line is not written: the CBO is acknowledged at once with ``DZ_ERR_ECC`` and the line stays poisoned.
+
+- The L2 performs one CBO at a time. Another CBO waits until the acknowledge of the first has been sent.
+- Acquires of the line wait until the CBO's write and broadcast have completed, so only one transaction of the line is on ACE at a time. A line under a CBO's WriteClean or broadcast is never chosen as a victim.
+- A snoop that reaches the line while its WriteClean has not raised AWVALID is answered as if the line were still dirty. When that snoop invalidates the line or passes its dirty data, the WriteClean is cancelled and the CBO issues CleanShared (CleanInvalid for a Flush) before its acknowledge, so the data reaches memory from its new owner. Otherwise the WriteClean goes ahead and the snooper gets a clean copy.
+- The L2 treats every CBO acquire as cacheable. An L1 answers CBOs to NC and device addresses itself.
 
 Ordering where requests meet
 ============================

@@ -39,8 +39,8 @@ Failing tests
      - the test expects the snoop table's poisoned row for a ReadShared whose L1 answer was poisoned, where the specification (Inner port, Snoops and the L1 copies) now answers it as a ReadClean (W S E D) and keeps the line, because the L1 keeps its Shared copy. The test has not been brought in line, and its CleanInvalid case has not been rerun on that RTL
    * - ``l2tb_rand_b3_s301``, ``l2tb_rand_b3_s302``, ``l2tb_rand_reset_b3_s303``
      - at build 3 a GetUnique or GetShared is granted data that the L1 agent's reference does not expect, a few thousand cycles in. Not yet traced
-   * - ``l2tb_cbo_b1``, ``l2tb_rand_full_b1_s105``, ``l2tb_rand_full_b5_s505``
-     - CBO requests on the inner port are answered with ``DZ_ERR_BUS`` (not built)
+   * - ``l2tb_rand_full_b1_s105``, ``l2tb_rand_full_b5_s505``
+     - with CBOs and NC accesses in the mix, a load of an L1 returns the zeros of a Zero of the same L1 that is younger than the load (the signature of the L1 top's CBO_ZERO failures above), and at the end a byte written by two Zeros holds the older one. With other seeds (106 at build 1) an Upgrade is acknowledged without data to an L1 that no longer holds the line. Not yet traced
 
 Cover points not hit
 ====================
@@ -57,7 +57,7 @@ Build 6 does not build, so none of its points is hit.
 Not built or not measured
 =========================
 
-- L2: CBOs on the inner port are answered with ``DZ_ERR_BUS`` and have no effect. NC and device acquires are tested from the ports by ``l2tb_uncached_b1`` (plain loads and stores of up to 8 bytes, one in flight per L1) and the random mix. No test sends a locked UcRead or UcWrite, an access wider than the ACE bus, or an R or B error to them, and ``dz_inner_uncached`` has no unit test of its own. The whole-cache flush, the repair operation, scrubbing, the write-back of corrected words, the invalidation of a clean line with an uncorrectable error and logging of data and tag errors (only bus errors are logged) are not built in the L2, and its SCRUB_EN, SCRUB_INTERVAL and ECC_CORR_EN have no effect. The stride prefetcher and its APB controls are not connected in the L2. Snoops that wait for the B of an eviction entry, and acquires that wait for a Put still in flight, are retried rather than woken. The snoop CR latency of 8 cycles is measured only at the default build, with L1 answers whose last transfer comes 2 cycles after the probe (``l2_smoke_b1``). At build 5 a four-beat answer with data takes longer than the assumed 3 cycles, and CR comes 9 cycles after AC.
+- L2: inner-port CBOs are tested from the ports by ``l2tb_cbo_b1`` (one CBO at a time, each line state set up first) and the random mix, which fails as listed above. No test snoops a line between its WriteClean and the WriteClean's AWVALID, sends two CBOs at once, or returns an error to a CBO's write or broadcast, so those outcomes are checked only by reading. Another CBO waits for the open one by retrying in the acquire queue, not by a wake-up, and acquires of the CBO's line retry the same way. NC and device acquires are tested from the ports by ``l2tb_uncached_b1`` (plain loads and stores of up to 8 bytes, one in flight per L1) and the random mix. No test sends a locked UcRead or UcWrite, an access wider than the ACE bus, or an R or B error to them, and ``dz_inner_uncached`` has no unit test of its own. The whole-cache flush, the repair operation, scrubbing, the write-back of corrected words, the invalidation of a clean line with an uncorrectable error and logging of data and tag errors (only bus errors are logged) are not built in the L2, and its SCRUB_EN, SCRUB_INTERVAL and ECC_CORR_EN have no effect. The stride prefetcher and its APB controls are not connected in the L2. Snoops that wait for the B of an eviction entry, and acquires that wait for a Put still in flight, are retried rather than woken. The snoop CR latency of 8 cycles is measured only at the default build, with L1 answers whose last transfer comes 2 cycles after the probe (``l2_smoke_b1``). At build 5 a four-beat answer with data takes longer than the assumed 3 cycles, and CR comes 9 cycles after AC.
 - L2 snoops: a poisoned probe answer is tested only for ReadUnique (``l2_smoke_*``, Error and PassDirty on CR, memory not written). No test makes an L2 line uncorrectable under a snoop, and no test sends a poisoned answer to a snoop that keeps the line, so those outcomes are checked only by reading. No test fills the probe table so that a snoop waits for room. A snoop that meets an acquire's or a victim's probe job of its line waits for it, which the random snoop tests reach, but no test counts how often.
 - L2 acquires: no test makes every way of a set poisoned, so the ``DZ_ERR_ECC`` answer for that set is checked only by reading. The acquire queue's wake-ups are checked by the unit tests ``l2_replay_*`` only, because the L2 tests keep one acquire per L1 in flight and never run out of MSHRs or ways.
 - L1: the prefetcher is built as a unit but not connected as a main-pipe source. With it connected and enabled, random runs failed, so it was left out. A store-merge entry that covers the whole line is drained by ReadUnique or CleanUnique and a read-modify-write, not by MakeUnique as the specification's table of issued transactions states (only CBO_ZERO uses MakeUnique).

@@ -36,6 +36,7 @@ rtl/inner/dz_inner_port.sv
 rtl/inner/dz_inner_release.sv
 rtl/inner/dz_inner_probe.sv
 rtl/inner/dz_inner_uncached.sv
+rtl/inner/dz_inner_cbo.sv
 rtl/pipe/dz_pipe_snoop_resp.sv
 rtl/pipe/dz_pipe_l2_replay.sv
 rtl/pipe/dz_pipe_l2_snoop.sv

@@ -94,10 +94,20 @@ module dz_inner_dir #(
         next_unique   = 1'b1;
       end
 
-      DZ_DIR_CLEAN, DZ_DIR_SNP_CLEAN: begin
+      DZ_DIR_SNP_CLEAN: begin
         if (unique_q) begin
           probe_mask_o = present;
           probe_op_o   = DZ_PRB_CLEAN;
+        end
+      end
+
+      // A CBO clean takes the Unique copy down to Shared, so the Unique bit tells the next pass
+      // of the CBO that the dirty data is in the line already
+      DZ_DIR_CLEAN: begin
+        if (unique_q) begin
+          probe_mask_o = present;
+          probe_op_o   = DZ_PRB_SHARED;
+          next_unique  = 1'b0;
         end
       end
 

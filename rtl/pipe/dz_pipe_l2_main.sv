@@ -205,6 +205,19 @@ module dz_pipe_l2_main #(
     output dz_evict_pkg::dz_evict_snp_e ev_snp_cmd_o,
     input logic [LineBits-1:0] ev_snp_data_i,
     input logic evict_notify_i,
+    input logic [Cfg.evict_entries-1:0] ev_keep_i,  // WriteClean entries, line kept here
+    input logic [Cfg.evict_entries-1:0][LineAddr-1:0] ev_line_i,
+    output logic ev_alloc_keep_o,
+    // Inner-port CBOs
+    input logic cbo_busy_i,
+    input logic [LineAddr-1:0] cbo_line_i,
+    output logic cbo_start_valid_o,
+    output logic [PortBits-1:0] cbo_start_src_o,
+    output logic [CoreTag-1:0] cbo_start_tag_o,
+    output logic [LineAddr-1:0] cbo_start_line_o,
+    output logic cbo_start_flush_o,
+    output logic cbo_start_write_o,
+    output logic cbo_start_bcast_o,
     // ACE master RACK
     output logic rack_push_o,
     output logic [LineAddr-1:0] rack_line_o,
@@ -262,6 +275,10 @@ module dz_pipe_l2_main #(
     logic                 waiter_wr;
     logic                 victim;
     dz_state_e            victim_state;
+    logic                 victim_clean;    // WriteClean, the line stays here
+    logic                 cbo_start;
+    logic                 cbo_write;
+    logic                 cbo_bcast;
     logic                 ev_snp;
     dz_evict_snp_e        ev_snp_cmd;
     logic                 snp_from_evict;
@@ -413,6 +430,7 @@ module dz_pipe_l2_main #(
       .s3_victim_line_i   (s3_victim_line),
       .s4_victim_i        (s4_victim),
       .s4_victim_line_i   (s4_victim_line),
+      .s3_cbo_start_i     (cbo_start_valid_o),
       .s2_dec_o           (s2_dec),
       .s2_ev_idx_o        (s2_ev_idx),
       .prb_ready_i        (prb_ready_i),
@@ -453,6 +471,11 @@ module dz_pipe_l2_main #(
       .ev_lk_state_i      (ev_lk_state_i),
       .ev_lk_committed_i  (ev_lk_committed_i),
       .ev_free_count_i    (ev_free_count_i),
+      .ev_keep_i          (ev_keep_i),
+      .ev_line_i          (ev_line_i),
+      .evict_notify_i     (evict_notify_i),
+      .cbo_busy_i         (cbo_busy_i),
+      .cbo_line_i         (cbo_line_i),
       .rack_pend_line_o   (rack_pend_line_o),
       .rack_pend_hit_i    (rack_pend_hit_i)
   );
@@ -574,6 +597,14 @@ module dz_pipe_l2_main #(
       .ev_alloc_line_o     (ev_alloc_line_o),
       .ev_alloc_state_o    (ev_alloc_state_o),
       .ev_alloc_op_o       (ev_alloc_op_o),
+      .ev_alloc_keep_o     (ev_alloc_keep_o),
+      .cbo_start_valid_o   (cbo_start_valid_o),
+      .cbo_start_src_o     (cbo_start_src_o),
+      .cbo_start_tag_o     (cbo_start_tag_o),
+      .cbo_start_line_o    (cbo_start_line_o),
+      .cbo_start_flush_o   (cbo_start_flush_o),
+      .cbo_start_write_o   (cbo_start_write_o),
+      .cbo_start_bcast_o   (cbo_start_bcast_o),
       .ev_alloc_data_o     (ev_alloc_data_o),
       .ev_alloc_poison_o   (ev_alloc_poison_o),
       .ev_snp_valid_o      (ev_snp_valid_o),

@@ -147,6 +147,15 @@ module dz_pipe_l2_main_commit #(
     output logic [LineAddr-1:0] ev_alloc_line_o,
     output dz_pkg::dz_state_e ev_alloc_state_o,
     output dz_evict_pkg::dz_evict_op_e ev_alloc_op_o,
+    output logic ev_alloc_keep_o,
+    // CBO completion
+    output logic cbo_start_valid_o,
+    output logic [PortBits-1:0] cbo_start_src_o,
+    output logic [CoreTag-1:0] cbo_start_tag_o,
+    output logic [LineAddr-1:0] cbo_start_line_o,
+    output logic cbo_start_flush_o,
+    output logic cbo_start_write_o,
+    output logic cbo_start_bcast_o,
     output logic [LineBits-1:0] ev_alloc_data_o,
     output logic [LineWords-1:0] ev_alloc_poison_o,
     output logic ev_snp_valid_o,
@@ -204,6 +213,14 @@ module dz_pipe_l2_main_commit #(
   assign s3_prb_alloc_o = s3_valid_i && s3_dec_q.prb_alloc;
   assign s3_victim_o = s3_valid_i && s3_dec_q.victim;
   assign s3_victim_line_o = {s3_dec_q.tag_value, s3_set};
+
+  assign cbo_start_valid_o = s3_valid_i && s3_dec_q.cbo_start;
+  assign cbo_start_src_o   = s3_op_i.src;
+  assign cbo_start_tag_o   = s3_op_i.tag;
+  assign cbo_start_line_o  = s3_op_i.line;
+  assign cbo_start_flush_o = s3_op_i.acq_op != DZ_ACQ_CLEAN;
+  assign cbo_start_write_o = s3_dec_q.cbo_write;
+  assign cbo_start_bcast_o = s3_dec_q.cbo_bcast;
 
   assign tag_wr_en_o = s3_tag_wr_o;
   assign tag_wr_set_o = s3_set;
@@ -297,6 +314,7 @@ module dz_pipe_l2_main_commit #(
   logic                       s4_from_evict_q;
   logic        [LineBits-1:0] s4_ev_data_q;
   dz_state_e                  s4_victim_state_q;
+  logic                       s4_victim_clean_q;
   logic                       s4_wait_q;
   logic                       s4_close_q;
   logic                       s4_merge_q;
@@ -317,6 +335,7 @@ module dz_pipe_l2_main_commit #(
       s4_victim_q       <= 1'b0;
       s4_victim_line_q  <= '0;
       s4_victim_state_q <= DZ_STATE_I;
+      s4_victim_clean_q <= 1'b0;
       s4_wait_q         <= 1'b0;
       s4_close_q        <= 1'b0;
       s4_merge_q        <= 1'b0;
@@ -350,6 +369,7 @@ module dz_pipe_l2_main_commit #(
       s4_victim_q        <= s3_victim_o;
       s4_victim_line_q   <= s3_victim_line_o;
       s4_victim_state_q  <= s3_dec_q.victim_state;
+      s4_victim_clean_q  <= s3_dec_q.victim_clean;
     end
   end
 
@@ -439,7 +459,9 @@ module dz_pipe_l2_main_commit #(
   assign ev_alloc_valid_o = s4_victim_q && (dz_state_dirty(s4_victim_state_q) || evict_notify_i);
   assign ev_alloc_line_o = s4_victim_line_q;
   assign ev_alloc_state_o = s4_victim_state_q;
-  assign ev_alloc_op_o = dz_state_dirty(s4_victim_state_q) ? DZ_EVICT_WRITE_BACK : DZ_EVICT_EVICT;
+  assign ev_alloc_op_o = !dz_state_dirty(s4_victim_state_q) ? DZ_EVICT_EVICT :
+                         s4_victim_clean_q ? DZ_EVICT_WRITE_CLEAN : DZ_EVICT_WRITE_BACK;
+  assign ev_alloc_keep_o = s4_victim_clean_q;
   assign ev_alloc_data_o = data_rd_data_i;
   assign ev_alloc_poison_o = data_rd_poison_i;
 

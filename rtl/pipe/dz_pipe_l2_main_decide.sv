@@ -47,6 +47,7 @@ module dz_pipe_l2_main_decide #(
     input logic [LineAddr-1:0] s3_victim_line_i,
     input logic s4_victim_i,
     input logic [LineAddr-1:0] s4_victim_line_i,
+    input logic s3_cbo_start_i,
     // Decision
     output decision_t s2_dec_o,
     output logic [EvictBits-1:0] s2_ev_idx_o,
@@ -92,6 +93,12 @@ module dz_pipe_l2_main_decide #(
     input dz_pkg::dz_state_e ev_lk_state_i,
     input logic ev_lk_committed_i,
     input logic [EvictCount-1:0] ev_free_count_i,
+    input logic [Cfg.evict_entries-1:0] ev_keep_i,  // WriteClean entries, line kept here
+    input logic [Cfg.evict_entries-1:0][LineAddr-1:0] ev_line_i,
+    input logic evict_notify_i,
+    // Open inner-port CBO
+    input logic cbo_busy_i,
+    input logic [LineAddr-1:0] cbo_line_i,
     // ACE master RACK
     output logic [LineAddr-1:0] rack_pend_line_o,
     input logic rack_pend_hit_i
@@ -136,6 +143,7 @@ module dz_pipe_l2_main_decide #(
   logic      [EvictBits-1:0] s2_ev_idx_q;
   dz_state_e                 s2_ev_state_q;
   logic                      s2_ev_committed_q;
+  logic                      s2_ev_keep_q;
   logic                      s2_rack_hit_q;
   logic                      s2_prb_hit_q;
   logic      [ProbeBits-1:0] s2_prb_idx_q;
@@ -168,6 +176,7 @@ module dz_pipe_l2_main_decide #(
       s2_ev_idx_q        <= '0;
       s2_ev_state_q      <= DZ_STATE_I;
       s2_ev_committed_q  <= 1'b0;
+      s2_ev_keep_q       <= 1'b0;
       s2_rack_hit_q      <= 1'b0;
       s2_prb_hit_q       <= 1'b0;
       s2_prb_idx_q       <= '0;
@@ -190,6 +199,7 @@ module dz_pipe_l2_main_decide #(
       s2_ev_idx_q        <= ev_lk_idx_i;
       s2_ev_state_q      <= ev_lk_state_i;
       s2_ev_committed_q  <= ev_lk_committed_i;
+      s2_ev_keep_q       <= ev_keep_i[ev_lk_idx_i];
       s2_rack_hit_q      <= rack_pend_hit_i;
       s2_prb_hit_q       <= prb_lk_hit_i;
       s2_prb_idx_q       <= prb_lk_idx_i;
@@ -266,6 +276,7 @@ module dz_pipe_l2_main_decide #(
   // L1 is taken only when every candidate is, because its probes cost a round trip.
   logic      [    Ways-1:0] s2_probe_busy;
   logic      [    Ways-1:0] s2_avail;
+  logic      [    Ways-1:0] s2_write_busy;  // under a WriteClean or a CBO's broadcast
   logic      [    Ways-1:0] s2_unheld;
   logic      [    Ways-1:0] s2_cand;
   logic      [    Ways-1:0] s2_invalid;
@@ -287,8 +298,13 @@ module dz_pipe_l2_main_decide #(
         s2_probe_busy[way] |= prb_ent_valid_i[entry] &&
                               (prb_ent_line_i[entry] == {s2_tags[way], s2_set});
       end
+      // Such a line is no victim, so its write-back never overlaps another transaction of it
+      s2_write_busy[way] = cbo_busy_i && (cbo_line_i == {s2_tags[way], s2_set});
+      for (int unsigned entry = 0; entry < Cfg.evict_entries; entry++) begin
+        s2_write_busy[way] |= ev_keep_i[entry] && (ev_line_i[entry] == {s2_tags[way], s2_set});
+      end
       s2_avail[way]  = !s2_rsv_q[way] && (s2_states[way] != DZ_STATE_PD) && !s2_ue[way] &&
-                       !s2_probe_busy[way];
+                       !s2_probe_busy[way] && !s2_write_busy[way];
       s2_unheld[way] = s2_avail[way] &&
                        ((s2_states[way] == DZ_STATE_I) || (s2_dirs[way][Ports-1:0] == '0));
     end
@@ -383,6 +399,28 @@ module dz_pipe_l2_main_decide #(
       .state_o(s2_snp_state_dirty)
   );
 
+  // A line whose WriteClean has not raised AWVALID is answered as the dirty line it was, from
+  // the array copy, which is never older than the entry. The entry keeps the dirtiness when the
+  // snoop neither invalidates nor passes dirty data; otherwise it is cancelled.
+  logic       s2_keep_hit;
+  logic       s2_keep_stays;
+  logic [4:0] s2_snp_cr_use;
+  dz_state_e  s2_snp_state_use;
+
+  assign s2_keep_hit   = s2_ev_hit_q && s2_ev_keep_q && !s2_ev_committed_q;
+  assign s2_keep_stays = !s2_snp_cr_dirty[CrPassDirty] && (s2_snp_state_dirty != DZ_STATE_I);
+  assign s2_snp_cr_use = s2_keep_hit ? s2_snp_cr_dirty : s2_snp_cr;
+
+  always_comb begin
+    s2_snp_state_use = s2_snp_state;
+    if (s2_keep_hit) begin
+      s2_snp_state_use = s2_snp_state_dirty;
+      if (s2_keep_stays && !dz_state_dirty(s2_hit_state)) begin
+        s2_snp_state_use = dz_state_unique(s2_snp_state_dirty) ? DZ_STATE_UC : DZ_STATE_SC;
+      end
+    end
+  end
+
   // The answer when a probed L1 sends poisoned data: the poisoned-line row. The line stays
   // here poisoned, so a ReadShared is answered as a ReadClean: the L1 keeps its Shared copy
   // and the L2 must keep the line it is included in.
@@ -417,6 +455,9 @@ module dz_pipe_l2_main_decide #(
       DZ_ACQ_GET_UNIQUE: return DZ_DIR_GET_UNIQUE;
       DZ_ACQ_UPGRADE:    return DZ_DIR_UPGRADE;
       DZ_ACQ_ZERO:       return DZ_DIR_ZERO;
+      DZ_ACQ_CLEAN:      return DZ_DIR_CLEAN;
+      DZ_ACQ_FLUSH:      return DZ_DIR_FLUSH;
+      DZ_ACQ_INVAL:      return DZ_DIR_FLUSH;
       default:           return DZ_DIR_NONE;
     endcase
   endfunction
@@ -479,6 +520,16 @@ module dz_pipe_l2_main_decide #(
     end
     return next;
   endfunction
+
+  // Cache-block operations of the inner port
+  logic s2_cbo;
+  logic s2_cbo_flush;
+  logic s2_cbo_write;  // an eviction entry is written
+
+  assign s2_cbo       = (s2_op_i.acq_op == DZ_ACQ_CLEAN) || (s2_op_i.acq_op == DZ_ACQ_FLUSH) ||
+                        (s2_op_i.acq_op == DZ_ACQ_INVAL);
+  assign s2_cbo_flush = s2_op_i.acq_op != DZ_ACQ_CLEAN;
+  assign s2_cbo_write = dz_state_dirty(s2_hit_state) || (s2_cbo_flush && evict_notify_i);
 
   // STAGE 2: DECISION
   decision_t s2_dec;
@@ -585,7 +636,7 @@ module dz_pipe_l2_main_decide #(
           s2_dec.snp_park     = 1'b1;
           s2_dec.snp_park_idx = s2_prb_other_idx_q;
           s2_dec.snp_close    = 1'b0;
-        end else if (s2_ev_hit_q) begin
+        end else if (s2_ev_hit_q && !s2_keep_hit) begin
           if (s2_ev_committed_q) begin
             s2_dec.retry     = 1'b1;
             s2_dec.snp_close = 1'b0;
@@ -612,21 +663,26 @@ module dz_pipe_l2_main_decide #(
           s2_dec.snp_park     = 1'b1;
           s2_dec.snp_park_any = 1'b1;
         end else if (s2_hit) begin
-          s2_dec.tag_wr    = (s2_snp_state != s2_hit_state) || (s2_dir_probe != '0);
+          s2_dec.snp_cr    = s2_snp_cr_use;
+          s2_dec.tag_wr    = (s2_snp_state_use != s2_hit_state) || (s2_dir_probe != '0);
           s2_dec.tag_way   = s2_hit_way;
-          s2_dec.tag_state = s2_snp_state;
-          s2_dec.tag_dir   = (s2_snp_state == DZ_STATE_I) ? '0 : s2_hit_dir;
-          s2_dec.data_rd   = s2_snp_cr[CrDataTransfer];
+          s2_dec.tag_state = s2_snp_state_use;
+          s2_dec.tag_dir   = (s2_snp_state_use == DZ_STATE_I) ? '0 : s2_hit_dir;
+          s2_dec.data_rd   = s2_snp_cr_use[CrDataTransfer];
+          if (s2_keep_hit && !s2_keep_stays) begin
+            s2_dec.ev_snp     = 1'b1;
+            s2_dec.ev_snp_cmd = DZ_EVICT_SNP_CANCEL;
+          end
           if ((s2_dir_probe != '0) || s2_prb_own_q) begin
             // The state changes now and the answer waits for the L1s, whose dirty data, if
             // any, is newer than the line read here. The early probe job may hold such data
             // even when the directory lists no L1 any more, because an acquire's probe took
             // the line from the L1 after the early answer. A snoop without an early probe job
             // opens one now.
-            s2_dec.tag_dir       = (s2_snp_state == DZ_STATE_I) ? '0 : s2_dir_next;
+            s2_dec.tag_dir       = (s2_snp_state_use == DZ_STATE_I) ? '0 : s2_dir_next;
             s2_dec.snp_wait      = 1'b1;
             s2_dec.snp_close     = 1'b0;
-            s2_dec.snp_merge     = s2_snp_state != DZ_STATE_I;
+            s2_dec.snp_merge     = s2_snp_state_use != DZ_STATE_I;
             s2_dec.snp_cr_dirty  = s2_snp_cr_dirty;
             s2_dec.snp_cr_poison = s2_snp_cr_poison;
             // A CleanInvalid keeps a line whose L1 data comes back poisoned, so its state is
@@ -643,7 +699,7 @@ module dz_pipe_l2_main_decide #(
             s2_dec.prb_snoop = 1'b1;
           end
           // An invalidated Shared copy under a pending upgrade must be fetched again
-          if (s2_mshr_hit_q && (s2_snp_state == DZ_STATE_I)) begin
+          if (s2_mshr_hit_q && (s2_snp_state_use == DZ_STATE_I)) begin
             s2_dec.mshr_cmd = 1'b1;
             s2_dec.mshr_op  = DZ_MSHR_CMD_MARK_LOST;
             s2_dec.mshr_idx = s2_mshr_idx_q;
@@ -696,13 +752,7 @@ module dz_pipe_l2_main_decide #(
 
       OP_ACQ: begin
         s2_dec.rq_done = 1'b0;
-        if (s2_dir_req == DZ_DIR_NONE) begin
-          // Uncached accesses and cache-block operations are not served by this pipe yet
-          s2_dec.rq_done = 1'b1;
-          s2_dec.grant   = 1'b1;
-          s2_dec.gnt_op  = (s2_op_i.acq_op == DZ_ACQ_UC_READ) ? DZ_GNT_UDATA : DZ_GNT_ACK;
-          s2_dec.gnt_err = DZ_ERR_BUS;
-        end else if (s2_collide_q) begin
+        if (s2_collide_q) begin
           s2_dec.retry = 1'b1;
         end else if (s2_prb_hit_q) begin
           s2_dec.rq_cond = CondProbe;
@@ -713,6 +763,44 @@ module dz_pipe_l2_main_decide #(
         end else if (s2_mshr_hit_q) begin
           s2_dec.rq_cond = DZ_RQ_MSHR;
           s2_dec.rq_wait = WaitBits'(s2_mshr_idx_q);
+        end else if (cbo_busy_i && (cbo_line_i == s2_op_i.line)) begin
+          // The CBO's write or broadcast of the line is still open on ACE
+          s2_dec.retry = 1'b1;
+        end else if (s2_cbo) begin
+          // One CBO at a time; the probes of the L1s come first and bring their data in
+          if (cbo_busy_i || s3_cbo_start_i) begin
+            s2_dec.retry = 1'b1;
+          end else if (s2_hit && (s2_hit_state == DZ_STATE_PD)) begin
+            s2_dec.rq_done = 1'b1;
+            s2_dec.grant   = 1'b1;
+            s2_dec.gnt_op  = DZ_GNT_ACK;
+            s2_dec.gnt_err = DZ_ERR_ECC;
+          end else if (s2_hit && (s2_dir_probe != '0)) begin
+            s2_dec = probe_then_wait(s2_dec, s2_hit_way, s2_dir_probe, s2_dir_probe_op);
+          end else if (s2_hit && s2_cbo_write && !s2_ev_free) begin
+            s2_dec.rq_cond = CondWay;
+          end else if (s2_hit) begin
+            // Clean writes a dirty line back and keeps it clean here; Flush and Inval drop it
+            s2_dec.rq_done      = 1'b1;
+            s2_dec.tag_wr       = 1'b1;
+            s2_dec.tag_way      = s2_hit_way;
+            s2_dec.tag_state    = s2_cbo_flush ? DZ_STATE_I :
+                                  dz_state_unique(s2_hit_state) ? DZ_STATE_UC : DZ_STATE_SC;
+            s2_dec.tag_dir      = s2_cbo_flush ? '0 : s2_dir_next;
+            s2_dec.victim       = s2_cbo_flush || dz_state_dirty(s2_hit_state);
+            s2_dec.victim_state = s2_hit_state;
+            s2_dec.victim_clean = !s2_cbo_flush;
+            s2_dec.data_rd      = s2_dec.victim;
+            s2_dec.data_way     = s2_hit_way;
+            s2_dec.cbo_start    = 1'b1;
+            s2_dec.cbo_write    = s2_cbo_write;
+            s2_dec.cbo_bcast    = !dz_state_unique(s2_hit_state);
+          end else begin
+            // Not held here, but other caches may hold it
+            s2_dec.rq_done   = 1'b1;
+            s2_dec.cbo_start = 1'b1;
+            s2_dec.cbo_bcast = 1'b1;
+          end
         end else if (s2_hit) begin
           if (s2_dir_wait) begin
             // The L1's Put of this line is still on its way
@@ -795,6 +883,10 @@ module dz_pipe_l2_main_decide #(
                    s2_valid_i && (s2_op_i.kind == OP_INSTALL) && !s2_op_i.inst_err |->
                    s2_dir_probe == '0)
   else $error("dz_pipe_l2_main_decide: install that would need probes");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   s2_valid_i && (s2_op_i.kind == OP_ACQ) |-> s2_dir_req != DZ_DIR_NONE)
+  else $error("dz_pipe_l2_main_decide: uncached acquire in the main pipe");
 `endif
 
 endmodule

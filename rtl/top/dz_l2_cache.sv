@@ -415,6 +415,11 @@ module dz_l2_cache #(
   logic [EvictBits-1:0]        ev_done_idx;
   logic [LineAddr-1:0]         ev_done_line;
   logic                        ev_done_err;
+  logic                        ev_done_cancel;
+  logic                        ev_alloc_keep;
+  logic [EvictBits-1:0]        ev_alloc_idx;
+  logic [Cfg.evict_entries-1:0] ev_keep;
+  logic [Cfg.evict_entries-1:0][LineAddr-1:0] ev_line;
   logic [Cfg.snoop_entries-1:0] snp_pend_valid;
   logic [LineAddr-1:0]         snp_pend_line[Cfg.snoop_entries];
   logic                        snp_cr_pend_valid;
@@ -444,8 +449,8 @@ module dz_l2_cache #(
       .alloc_op_i        (ev_alloc_op),
       .alloc_data_i      (ev_alloc_data),
       .alloc_poison_i    (ev_alloc_poison),
-      .alloc_keep_i      (1'b0),
-      .alloc_idx_o       (),
+      .alloc_keep_i      (ev_alloc_keep),
+      .alloc_idx_o       (ev_alloc_idx),
       .free_count_o      (ev_free_count),
       .lk_line_i         (ev_lk_line),
       .lk_hit_o          (ev_lk_hit),
@@ -453,8 +458,8 @@ module dz_l2_cache #(
       .lk_state_o        (ev_lk_state),
       .lk_committed_o    (ev_lk_committed),
       .ent_valid_o       (ev_valid),
-      .ent_line_o        (),
-      .ent_keep_o        (),
+      .ent_line_o        (ev_line),
+      .ent_keep_o        (ev_keep),
       .snp_valid_i       (ev_snp_valid),
       .snp_idx_i         (ev_snp_idx),
       .snp_cmd_i         (ev_snp_cmd),
@@ -483,7 +488,7 @@ module dz_l2_cache #(
       .done_line_o       (ev_done_line),
       .done_op_o         (),
       .done_err_o        (ev_done_err),
-      .done_cancel_o     ()
+      .done_cancel_o     (ev_done_cancel)
   );
 
   // UNCACHED PATH
@@ -640,9 +645,60 @@ module dz_l2_cache #(
       .b_resp_i       (byp_b_resp)
   );
 
+  // CBO COMPLETION
+  logic                cbo_start_valid;
+  logic [PortBits-1:0] cbo_start_src;
+  logic [CoreTag-1:0]  cbo_start_tag;
+  logic [LineAddr-1:0] cbo_start_line;
+  logic                cbo_start_flush;
+  logic                cbo_start_write;
+  logic                cbo_start_bcast;
+  logic                cbo_busy;
+  logic [LineAddr-1:0] cbo_line;
+  logic                cmo_valid;
+  logic                cmo_ready;
+  logic [LineAddr-1:0] cmo_line;
+  logic [1:0]          cmo_op;
+  logic                cmo_done;
+  logic                cmo_err;
+  logic [Ports-1:0]    cbo_gnt_valid;
+  logic [Ports-1:0]    cbo_gnt_ready;
+  logic [CoreTag-1:0]  cbo_gnt_tag;
+  dz_err_e             cbo_gnt_err;
+
+  dz_inner_cbo #(
+      .Cfg(Cfg)
+  ) u_cbo (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .start_valid_i   (cbo_start_valid),
+      .start_src_i     (cbo_start_src),
+      .start_tag_i     (cbo_start_tag),
+      .start_line_i    (cbo_start_line),
+      .start_flush_i   (cbo_start_flush),
+      .start_write_i   (cbo_start_write),
+      .start_bcast_i   (cbo_start_bcast),
+      .busy_o          (cbo_busy),
+      .line_o          (cbo_line),
+      .ev_alloc_valid_i(ev_alloc_valid),
+      .ev_alloc_idx_i  (ev_alloc_idx),
+      .ev_done_valid_i (ev_done_valid),
+      .ev_done_idx_i   (ev_done_idx),
+      .ev_done_err_i   (ev_done_err),
+      .ev_done_cancel_i(ev_done_cancel),
+      .cmo_valid_o     (cmo_valid),
+      .cmo_ready_i     (cmo_ready),
+      .cmo_line_o      (cmo_line),
+      .cmo_op_o        (cmo_op),
+      .cmo_done_i      (cmo_done),
+      .cmo_err_i       (cmo_err),
+      .gnt_valid_o     (cbo_gnt_valid),
+      .gnt_ready_i     (cbo_gnt_ready),
+      .gnt_tag_o       (cbo_gnt_tag),
+      .gnt_err_o       (cbo_gnt_err)
+  );
+
   // ACE MASTER AND SNOOP UNIT
-  // CMO broadcasts of the inner port are not issued yet, so the CMO inputs of the ACE master are
-  // held idle.
   ace_req_t            master_req;
   logic                dvm_cmp_valid;
   logic                dvm_cmp_ready;
@@ -689,12 +745,12 @@ module dz_l2_cache #(
       .evict_b_valid_o (ev_b_valid),
       .evict_b_idx_o   (ev_b_idx),
       .evict_b_resp_o  (ev_b_resp),
-      .cmo_ar_valid_i  (1'b0),
-      .cmo_ar_ready_o  (),
-      .cmo_ar_line_i   ('0),
-      .cmo_ar_op_i     ('0),
-      .cmo_done_o      (),
-      .cmo_err_o       (),
+      .cmo_ar_valid_i  (cmo_valid),
+      .cmo_ar_ready_o  (cmo_ready),
+      .cmo_ar_line_i   (cmo_line),
+      .cmo_ar_op_i     (cmo_op),
+      .cmo_done_o      (cmo_done),
+      .cmo_err_o       (cmo_err),
       .dvm_cmp_valid_i (dvm_cmp_valid),
       .dvm_cmp_ready_o (dvm_cmp_ready),
       .byp_ar_valid_i  (byp_ar_valid),
@@ -848,6 +904,13 @@ module dz_l2_cache #(
     logic          gnt_valid;
     logic          acq_ready;
     logic          rel_ready;
+    logic          side_gnt_valid;
+    logic          side_gnt_ready;
+
+    // One-beat grants from outside the main pipe: a finished CBO first, then NC and device
+    assign side_gnt_valid      = cbo_gnt_valid[port] || uc_gnt_valid[port];
+    assign cbo_gnt_ready[port] = side_gnt_ready && cbo_gnt_valid[port];
+    assign uc_gnt_ready[port]  = side_gnt_ready && !cbo_gnt_valid[port];
 
     dz_inner_port #(
         .Cfg         (Cfg),
@@ -879,13 +942,13 @@ module dz_l2_cache #(
         .gnt_in_track_i (gnt_in_track),
         .gnt_in_data_i  (gnt_in_data),
         .gnt_done_o     (gnt_done[port]),
-        .uc_gnt_valid_i (uc_gnt_valid[port]),
-        .uc_gnt_ready_o (uc_gnt_ready[port]),
-        .uc_gnt_tag_i   (uc_gnt_tag[port]),
-        .uc_gnt_op_i    (uc_gnt_op[port]),
-        .uc_gnt_err_i   (uc_gnt_err[port]),
-        .uc_gnt_exokay_i(uc_gnt_exokay[port]),
-        .uc_gnt_data_i  (uc_gnt_data[port]),
+        .uc_gnt_valid_i (side_gnt_valid),
+        .uc_gnt_ready_o (side_gnt_ready),
+        .uc_gnt_tag_i   (cbo_gnt_valid[port] ? cbo_gnt_tag : uc_gnt_tag[port]),
+        .uc_gnt_op_i    (cbo_gnt_valid[port] ? DZ_GNT_ACK : uc_gnt_op[port]),
+        .uc_gnt_err_i   (cbo_gnt_valid[port] ? cbo_gnt_err : uc_gnt_err[port]),
+        .uc_gnt_exokay_i(uc_gnt_exokay[port] && !cbo_gnt_valid[port]),
+        .uc_gnt_data_i  (cbo_gnt_valid[port] ? '0 : uc_gnt_data[port]),
         .gnt_valid_o    (gnt_valid),
         .gnt_o          (gnt),
         .gnt_ack_i      (inner_req_i[port].gnt_ack),
@@ -1330,6 +1393,18 @@ module dz_l2_cache #(
       .ev_snp_cmd_o       (ev_snp_cmd),
       .ev_snp_data_i      (ev_snp_data),
       .evict_notify_i     (evict_notify),
+      .ev_keep_i          (ev_keep),
+      .ev_line_i          (ev_line),
+      .ev_alloc_keep_o    (ev_alloc_keep),
+      .cbo_busy_i         (cbo_busy),
+      .cbo_line_i         (cbo_line),
+      .cbo_start_valid_o  (cbo_start_valid),
+      .cbo_start_src_o    (cbo_start_src),
+      .cbo_start_tag_o    (cbo_start_tag),
+      .cbo_start_line_o   (cbo_start_line),
+      .cbo_start_flush_o  (cbo_start_flush),
+      .cbo_start_write_o  (cbo_start_write),
+      .cbo_start_bcast_o  (cbo_start_bcast),
       .rack_push_o        (rack_push),
       .rack_line_o        (rack_line),
       .rack_pend_line_o   (rack_pend_line),

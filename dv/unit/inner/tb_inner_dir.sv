@@ -179,7 +179,9 @@ module tb_inner_dir #(
           if (probe_mask[port] != (prior[port] == L1_U))
             fail("clean must probe exactly the Unique holder");
         end
-        if (probe_mask != '0 && probe_op != DZ_PRB_CLEAN) fail("clean probe op");
+        if (probe_mask != '0 && probe_op != ((req == DZ_DIR_CLEAN) ? DZ_PRB_SHARED : DZ_PRB_CLEAN))
+          fail("clean probe op");
+        if (req == DZ_DIR_CLEAN && uniques != 0) fail("Unique L1 left after a CBO clean");
       end
       DZ_DIR_FLUSH, DZ_DIR_VICTIM, DZ_DIR_SNP_INVAL: begin
         for (int unsigned port = 0; port < Ports; port++) begin

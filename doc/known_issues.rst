@@ -31,6 +31,8 @@ Failing tests
      - the test still expects CTRL.CACHE_EN, which has been removed from the register map (reset value 0x0000_7A18). A CBO_FLUSH of a clean line held Unique issues no Evict with EVICT_EN set
    * - ``feat_ord_nc_busy``
      - with the bypass busy with earlier loads of one ordering ID, an NC or device store to another line of that ID raises AW before the older load's AR and R
+   * - ``l2tb_snoop_idle_b1``
+     - a snoop to a line that is dirty in the L2 and in no L1 (after a PutDirty) is answered 9 cycles after AC against 8, for every snoop type. Lines held clean by the L2 alone, or by an L1, are answered within 8
    * - ``l2tb_snoop_busy_b1``
      - under saturating inner-port traffic the worst CR comes 42 cycles after AC against 32 (59 in an earlier run), with the L1s answering probes within 3 cycles when no Put is queued ahead of the answer
    * - ``l2tb_s6_poison_b1``

@@ -32,9 +32,9 @@ Failing tests
    * - ``feat_ord_nc_busy``
      - with the bypass busy with earlier loads of one ordering ID, an NC or device store to another line of that ID raises AW before the older load's AR and R
    * - ``l2tb_snoop_idle_b1``
-     - a snoop to a line that is dirty in the L2 and in no L1 (after a PutDirty) is answered 9 cycles after AC against 8, for every snoop type. Lines held clean by the L2 alone, or by an L1, are answered within 8
+     - a snoop to a line that is dirty in the L2 and in no L1 (after a PutDirty) is answered 9 cycles after AC against 8, for every snoop type. Lines held clean by the L2 alone, or by an L1, are answered within 8. The PutDirty that sets the case up is still in main-pipe stage 1 or 2 at the AC handshake, and the snoop's early probes are held back from any line with an operation in those stages, so they leave a cycle later from the probe table. Letting early probes pass a Put gave 8 cycles in this test, but random runs at build 5 (seeds 502 and 503) then stopped on a second ACE transaction to one line, so that change was taken back
    * - ``l2tb_snoop_busy_b1``
-     - under saturating inner-port traffic the worst CR comes 42 cycles after AC against 32 (59 in an earlier run), with the L1s answering probes within 3 cycles when no Put is queued ahead of the answer
+     - under saturating inner-port traffic the worst CR comes 42 cycles after AC against 32 (59 in an earlier run), with the L1s answering probes within 3 cycles when no Put is queued ahead of the answer. Traced at seed 13, the worst case is a ReadShared of a line that one L1 holds Unique: its early probe job is not opened, it meets another probe job of the line in stage 2 and is parked, its retry reaches stage 2 again 13 cycles later, its probe to the L1 leaves 8 cycles after that decision (not separated: an unacknowledged grant of the line to that L1 or a busy probe channel), and the CR follows the L1's data by 9 cycles because the data must first be merged into the line by a main-pipe operation, which may enter only when stages 1 to 3 hold no other data write
    * - ``l2tb_s6_poison_b1``
      - the test expects the snoop table's poisoned row for a ReadShared whose L1 answer was poisoned, where the specification (Inner port, Snoops and the L1 copies) now answers it as a ReadClean (W S E D) and keeps the line, because the L1 keeps its Shared copy. The test has not been brought in line, and its CleanInvalid case has not been rerun on that RTL
    * - ``l2tb_rand_b3_s301``, ``l2tb_rand_b3_s302``, ``l2tb_rand_reset_b3_s303``
@@ -57,7 +57,7 @@ Build 6 does not build, so none of its points is hit.
 Not built or not measured
 =========================
 
-- L2: inner-port CBOs are tested from the ports by ``l2tb_cbo_b1`` (one CBO at a time, each line state set up first) and the random mix, which fails as listed above. No test snoops a line between its WriteClean and the WriteClean's AWVALID, sends two CBOs at once, or returns an error to a CBO's write or broadcast, so those outcomes are checked only by reading. Another CBO waits for the open one by retrying in the acquire queue, not by a wake-up, and acquires of the CBO's line retry the same way. NC and device acquires are tested from the ports by ``l2tb_uncached_b1`` (plain loads and stores of up to 8 bytes, one in flight per L1) and the random mix. No test sends a locked UcRead or UcWrite, an access wider than the ACE bus, or an R or B error to them, and ``dz_inner_uncached`` has no unit test of its own. The whole-cache flush, the repair operation, scrubbing, the write-back of corrected words, the invalidation of a clean line with an uncorrectable error and logging of data and tag errors (only bus errors are logged) are not built in the L2, and its SCRUB_EN, SCRUB_INTERVAL and ECC_CORR_EN have no effect. The stride prefetcher and its APB controls are not connected in the L2. Snoops that wait for the B of an eviction entry, and acquires that wait for a Put still in flight, are retried rather than woken. The snoop CR latency of 8 cycles is measured only at the default build, with L1 answers whose last transfer comes 2 cycles after the probe (``l2_smoke_b1``). At build 5 a four-beat answer with data takes longer than the assumed 3 cycles, and CR comes 9 cycles after AC.
+- L2: inner-port CBOs are tested from the ports by ``l2tb_cbo_b1`` (one CBO at a time, each line state set up first) and the random mix, which fails as listed above, and ``dz_inner_cbo`` by the unit tests ``inner_cbo_*``. No test snoops a line between its WriteClean and the WriteClean's AWVALID, sends two CBOs at once, or returns an error to a CBO's write or broadcast, so those outcomes are checked only by reading. Another CBO waits for the open one by retrying in the acquire queue, not by a wake-up, and acquires of the CBO's line retry the same way. NC and device acquires are tested from the ports by ``l2tb_uncached_b1`` (plain loads and stores of up to 8 bytes, one in flight per L1) and the random mix. No test sends a locked UcRead or UcWrite, an access wider than the ACE bus, or an R or B error to them, and ``dz_inner_uncached`` has no unit test of its own. The whole-cache flush, the repair operation, scrubbing, the write-back of corrected words, the invalidation of a clean line with an uncorrectable error and logging of data and tag errors (only bus errors are logged) are not built in the L2, and its SCRUB_EN, SCRUB_INTERVAL and ECC_CORR_EN have no effect. The stride prefetcher and its APB controls are not connected in the L2. Snoops that wait for the B of an eviction entry, and acquires that wait for a Put still in flight, are retried rather than woken. The snoop CR latency of 8 cycles is measured only at the default build, with L1 answers whose last transfer comes 2 cycles after the probe (``l2_smoke_b1``). At build 5 a four-beat answer with data takes longer than the assumed 3 cycles, and CR comes 9 cycles after AC.
 - L2 snoops: a poisoned probe answer is tested only for ReadUnique (``l2_smoke_*``, Error and PassDirty on CR, memory not written). No test makes an L2 line uncorrectable under a snoop, and no test sends a poisoned answer to a snoop that keeps the line, so those outcomes are checked only by reading. No test fills the probe table so that a snoop waits for room. A snoop that meets an acquire's or a victim's probe job of its line waits for it, which the random snoop tests reach, but no test counts how often.
 - L2 acquires: no test makes every way of a set poisoned, so the ``DZ_ERR_ECC`` answer for that set is checked only by reading. The acquire queue's wake-ups are checked by the unit tests ``l2_replay_*`` only, because the L2 tests keep one acquire per L1 in flight and never run out of MSHRs or ways.
 - L1: the prefetcher is built as a unit but not connected as a main-pipe source. With it connected and enabled, random runs failed, so it was left out. A store-merge entry that covers the whole line is drained by ReadUnique or CleanUnique and a read-modify-write, not by MakeUnique as the specification's table of issued transactions states (only CBO_ZERO uses MakeUnique).

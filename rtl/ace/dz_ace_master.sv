@@ -88,6 +88,7 @@ module dz_ace_master #(
     output logic [1:0] byp_b_resp_o,
     // RACK queue
     input logic rack_push_i,
+    input logic [MshrBits-1:0] rack_idx_i,
     input logic [LineBits-1:0] rack_line_i,
     input logic [LineBits-1:0] rack_pend_line_i,
     output logic rack_pend_hit_o
@@ -100,8 +101,9 @@ module dz_ace_master #(
   localparam int unsigned Beats = dz_beats(Cfg);
   localparam logic [2:0] BeatSize = 3'($clog2(StrbBits));
   localparam logic [7:0] LineLen = 8'(Beats - 1);
-  localparam int unsigned RackDepth = 4;
-  localparam int unsigned RackPtrBits = 2;
+  // One-beat lines can end a read every cycle, and each MSHR slot waits about six for its install
+  localparam int unsigned RackDepth = (Beats >= 4) ? 4 : 8;
+  localparam int unsigned RackPtrBits = $clog2(RackDepth);
   localparam int unsigned MaintDepth = 4;
   localparam int unsigned WOrderDepth = 4;
 
@@ -157,30 +159,40 @@ module dz_ace_master #(
     end
   end
 
-  // RACK QUEUE
+  // RACK ORDER
+  // RACKs leave in the order of the reads' last R beats, so every last beat takes a slot. Other
+  // reads' slots are ready at once. An MSHR read's slot waits for the install of that MSHR,
+  // which pushes the RACK, and holds back the RACKs behind it meanwhile.
   logic [  RackDepth-1:0] rack_valid_q;
-  logic [  RackDepth-1:0] rack_coherent_q;  // entry holds a line that holds later AR
+  logic [  RackDepth-1:0] rack_ready_q;
+  logic [  RackDepth-1:0] rack_coherent_q;  // slot holds a line that holds later AR
   logic [   LineBits-1:0] rack_line_q                                                [RackDepth];
+  logic [   MshrBits-1:0] rack_mshr_q                                                [RackDepth];
   logic [RackPtrBits-1:0] rack_wr_ptr_q;
   logic [RackPtrBits-1:0] rack_rd_ptr_q;
-  logic [  RackPtrBits:0] rack_count_q;
   logic                   rack_q;
-  logic                   rack_internal_push;
-  logic                   rack_internal_coherent;
-  logic [   LineBits-1:0] rack_internal_line;
+  logic                   rack_take;
+  logic                   rack_take_mshr;
+  logic                   rack_take_coherent;
+  logic [   LineBits-1:0] rack_take_line;
+  logic [  RackDepth-1:0] rack_mark;
   logic                   rack_room;
   logic                   rack_pop;
 
-  // Every cycle pops one entry, so the count stays at two or less and two free slots remain for the
-  // pipe's push, which can never wait.
-  assign rack_room = ready_en_q && (rack_count_q <= 1);
-  assign rack_pop  = rack_count_q != 0;
+  assign rack_room = ready_en_q && !rack_valid_q[rack_wr_ptr_q];
+  assign rack_pop  = rack_valid_q[rack_rd_ptr_q] && rack_ready_q[rack_rd_ptr_q];
+
+  for (genvar slot = 0; slot < RackDepth; slot++) begin : gen_rack_mark
+    assign rack_mark[slot] = rack_push_i && rack_valid_q[slot] && !rack_ready_q[slot] &&
+                             (rack_mshr_q[slot] == rack_idx_i);
+  end
 
   function automatic logic rack_hit(logic [LineBits-1:0] line);
     logic hit;
     hit = rack_push_i && (rack_line_i == line);
     for (int unsigned slot = 0; slot < RackDepth; slot++) begin
-      hit |= rack_valid_q[slot] && rack_coherent_q[slot] && (rack_line_q[slot] == line);
+      hit |= rack_valid_q[slot] && rack_ready_q[slot] && rack_coherent_q[slot] &&
+             (rack_line_q[slot] == line);
     end
     return hit;
   endfunction
@@ -190,43 +202,41 @@ module dz_ace_master #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rack_valid_q  <= '0;
+      rack_ready_q  <= '0;
       rack_wr_ptr_q <= '0;
       rack_rd_ptr_q <= '0;
-      rack_count_q  <= '0;
       rack_q        <= 1'b0;
     end else begin
-      logic [RackPtrBits-1:0] write_ptr;
-      logic [  RackDepth-1:0] valid;
-      write_ptr = rack_wr_ptr_q;
+      logic [RackDepth-1:0] valid;
+      logic [RackDepth-1:0] ready;
       valid = rack_valid_q;
+      ready = rack_ready_q | rack_mark;
       if (rack_pop) begin
         valid[rack_rd_ptr_q] = 1'b0;
       end
-      if (rack_push_i) begin
-        valid[write_ptr] = 1'b1;
-        write_ptr = write_ptr + 1'b1;
+      if (rack_take) begin
+        valid[rack_wr_ptr_q] = 1'b1;
+        ready[rack_wr_ptr_q] = !rack_take_mshr;
       end
-      if (rack_internal_push) begin
-        valid[write_ptr] = 1'b1;
-        write_ptr = write_ptr + 1'b1;
-      end
-      rack_valid_q <= valid;
-      rack_wr_ptr_q <= write_ptr;
+      rack_valid_q  <= valid;
+      rack_ready_q  <= ready;
+      rack_wr_ptr_q <= rack_wr_ptr_q + RackPtrBits'(rack_take);
       rack_rd_ptr_q <= rack_rd_ptr_q + RackPtrBits'(rack_pop);
-      rack_count_q  <= rack_count_q + (RackPtrBits + 1)'(rack_push_i)
-                       + (RackPtrBits + 1)'(rack_internal_push) - (RackPtrBits + 1)'(rack_pop);
-      rack_q <= rack_pop;
+      rack_q        <= rack_pop;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (rack_push_i) begin
-      rack_line_q[rack_wr_ptr_q]     <= rack_line_i;
-      rack_coherent_q[rack_wr_ptr_q] <= 1'b1;
+    if (rack_take) begin
+      rack_line_q[rack_wr_ptr_q]     <= rack_take_line;
+      rack_coherent_q[rack_wr_ptr_q] <= rack_take_coherent;
+      rack_mshr_q[rack_wr_ptr_q]     <= MshrBits'(r_head.id);
     end
-    if (rack_internal_push) begin
-      rack_line_q[rack_wr_ptr_q+RackPtrBits'(rack_push_i)]     <= rack_internal_line;
-      rack_coherent_q[rack_wr_ptr_q+RackPtrBits'(rack_push_i)] <= rack_internal_coherent;
+    for (int unsigned slot = 0; slot < RackDepth; slot++) begin
+      if (rack_mark[slot]) begin
+        rack_line_q[slot]     <= rack_line_i;
+        rack_coherent_q[slot] <= 1'b1;
+      end
     end
   end
 
@@ -537,7 +547,7 @@ module dz_ace_master #(
   assign r_head_maint = r_head.id == MaintId;
 
   // R STEERING
-  assign mshr_r_valid_o = r_head_valid && r_head_mshr;
+  assign mshr_r_valid_o = r_head_valid && r_head_mshr && (!r_head.last || rack_room);
   assign mshr_r_idx_o = MshrBits'(r_head.id);
   assign mshr_r_data_o = r_head.data;
   assign mshr_r_resp_o = r_head.resp;
@@ -548,24 +558,24 @@ module dz_ace_master #(
   assign byp_r_data_o = r_head.data;
   assign byp_r_resp_o = r_head.resp[1:0];
 
-  // Every read other than an MSHR read queues its own RACK after its last beat
+  // Every last beat takes a RACK slot, so R waits at a last beat while the slots are full
   always_comb begin
-    r_head_pop             = 1'b0;
-    rack_internal_push     = 1'b0;
-    rack_internal_coherent = 1'b0;
-    rack_internal_line     = maint_head_line;
-    maint_pop              = 1'b0;
+    r_head_pop         = 1'b0;
+    maint_pop          = 1'b0;
+    rack_take_mshr     = r_head_mshr;
+    rack_take_coherent = r_head_maint && maint_head_cmo;
+    rack_take_line     = maint_head_line;
     if (r_head_valid) begin
       if (r_head_mshr) begin
-        r_head_pop = mshr_r_ready_i;
+        r_head_pop = mshr_r_valid_o && mshr_r_ready_i;
       end else if (!r_head.last || rack_room) begin
-        r_head_pop             = 1'b1;
-        rack_internal_push     = r_head.last;
-        rack_internal_coherent = r_head_maint && maint_head_cmo;
-        maint_pop              = r_head_maint && r_head.last;
+        r_head_pop = 1'b1;
+        maint_pop  = r_head_maint && r_head.last;
       end
     end
   end
+
+  assign rack_take = r_head_pop && r_head.last;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -666,10 +676,6 @@ module dz_ace_master #(
       {mshr_r_idx_o, mshr_r_data_o, mshr_r_resp_o, mshr_r_last_o}
   ))
   else $error("dz_ace_master: R beat to the MSHR file changed while stalled");
-
-  rack_never_full :
-  assert property (int'(rack_count_q) <= RackDepth - 2)
-  else $error("dz_ace_master: RACK queue holds more than two entries");
 
   // Outstanding transactions by ID class
   localparam int unsigned Mshrs = Cfg.mshrs;
@@ -809,9 +815,135 @@ module dz_ace_master #(
   assert property (wacks_q <= writes_done_q)
   else $error("dz_ace_master: more WACKs than completed writes");
 
-  rack_pipe_push :
-  assert property (rack_push_i |-> int'(rack_count_q) < RackDepth)
-  else $error("dz_ace_master: RACK push into a full queue");
+  rack_push_finds_slot :
+  assert property (rack_push_i |-> $onehot(rack_mark))
+  else $error("dz_ace_master: RACK push for MSHR %0d, whose read has no waiting slot", rack_idx_i);
+
+  rack_take_room :
+  assert property (rack_take |-> rack_room)
+  else $error("dz_ace_master: last R beat taken with every RACK slot in use");
+
+  // One coherent transaction a line, from AR to RACK and from AW to B, tracked from the port
+  localparam int unsigned OwedDepth = 64;
+  localparam int unsigned MaintOpen = 8;
+
+  typedef logic [LineBits-1:0] port_line_t;
+
+  port_line_t        mshr_line_q           [  Mshrs];
+  port_line_t        evict_line_q          [ Evicts];
+  port_line_t        maint_line_q          [MaintOpen];
+  logic              maint_coherent_q      [MaintOpen];
+  int unsigned       maint_head_q;
+  int unsigned       maint_count_q;
+  port_line_t        owed_line_q           [OwedDepth];
+  logic              owed_coherent_q       [OwedDepth];
+  int unsigned       owed_head_q;
+  int unsigned       owed_count_q;
+  logic              ar_coherent;
+  logic              aw_coherent;
+  port_line_t        ar_fire_line;
+  port_line_t        aw_fire_line;
+  port_line_t        r_fire_line;
+  logic              r_fire_coherent;
+  logic              ar_line_open;
+  logic              aw_line_open;
+
+  assign ar_coherent  = !ar_fire_id[IdBits-1] ||
+                        ((ar_fire_id == MaintId) && (ace_req_o.ar.snoop != ArSnoopDvmComplete));
+  assign aw_coherent  = !aw_fire_id[IdBits-1];
+  assign ar_fire_line = ace_req_o.ar.addr[AddrBits-1:OffsetBits];
+  assign aw_fire_line = ace_req_o.aw.addr[AddrBits-1:OffsetBits];
+
+  always_comb begin
+    r_fire_line     = '0;
+    r_fire_coherent = 1'b0;
+    if (!ace_rsp_i.r.id[IdBits-1]) begin
+      r_fire_line     = mshr_line_q[int'(MshrBits'(ace_rsp_i.r.id))];
+      r_fire_coherent = 1'b1;
+    end else if (ace_rsp_i.r.id == MaintId) begin
+      r_fire_line     = maint_line_q[maint_head_q];
+      r_fire_coherent = maint_coherent_q[maint_head_q];
+    end
+  end
+
+  // A RACK in this cycle closes its read first, so the next AR of the line may go with it
+  function automatic logic line_open(port_line_t line);
+    logic open;
+    open = 1'b0;
+    for (int unsigned index = 0; index < Mshrs; index++) begin
+      open |= mshr_out_q[index] && (mshr_line_q[index] == line);
+    end
+    for (int unsigned index = 0; index < Evicts; index++) begin
+      open |= evict_out_q[index] && (evict_line_q[index] == line);
+    end
+    for (int unsigned count = 0; count < MaintOpen; count++) begin
+      open |= (count < maint_count_q) && maint_coherent_q[(maint_head_q + count) % MaintOpen] &&
+              (maint_line_q[(maint_head_q + count) % MaintOpen] == line);
+    end
+    for (int unsigned count = 0; count < OwedDepth; count++) begin
+      open |= (count < owed_count_q) && !(count == 0 && ace_req_o.rack) &&
+              owed_coherent_q[(owed_head_q + count) % OwedDepth] &&
+              (owed_line_q[(owed_head_q + count) % OwedDepth] == line);
+    end
+    return open;
+  endfunction
+
+  assign ar_line_open = line_open(ar_fire_line);
+  assign aw_line_open = line_open(aw_fire_line);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      maint_head_q  <= 0;
+      maint_count_q <= 0;
+      owed_head_q   <= 0;
+      owed_count_q  <= 0;
+    end else begin
+      int unsigned maint_count;
+      int unsigned owed_count;
+      maint_count = maint_count_q;
+      owed_count  = owed_count_q;
+      if (ar_fire && !ar_fire_id[IdBits-1]) begin
+        mshr_line_q[int'(MshrBits'(ar_fire_id))] <= ar_fire_line;
+      end
+      if (aw_fire && aw_coherent) begin
+        evict_line_q[int'(EvictBits'(aw_fire_id))] <= aw_fire_line;
+      end
+      if (ace_req_o.rack) begin
+        owed_head_q <= (owed_head_q + 1) % OwedDepth;
+        owed_count--;
+      end
+      if (r_fire && ace_rsp_i.r.last) begin
+        owed_line_q[(owed_head_q + owed_count_q) % OwedDepth]     <= r_fire_line;
+        owed_coherent_q[(owed_head_q + owed_count_q) % OwedDepth] <= r_fire_coherent;
+        owed_count++;
+        if (ace_rsp_i.r.id == MaintId) begin
+          maint_head_q <= (maint_head_q + 1) % MaintOpen;
+          maint_count--;
+        end
+      end
+      if (ar_fire && (ar_fire_id == MaintId)) begin
+        maint_line_q[(maint_head_q + maint_count_q) % MaintOpen]     <= ar_fire_line;
+        maint_coherent_q[(maint_head_q + maint_count_q) % MaintOpen] <= ar_coherent;
+        maint_count++;
+      end
+      maint_count_q <= maint_count;
+      owed_count_q  <= owed_count;
+    end
+  end
+
+  one_transaction_per_line_ar :
+  assert property (ar_fire && ar_coherent |-> !ar_line_open)
+  else $error("dz_ace_master: AR to line %0h while a transaction to it is outstanding",
+              ar_fire_line);
+
+  one_transaction_per_line_aw :
+  assert property (aw_fire && aw_coherent |-> !aw_line_open)
+  else $error("dz_ace_master: AW to line %0h while a transaction to it is outstanding",
+              aw_fire_line);
+
+  owed_rack_bound :
+  assert property (owed_count_q < OwedDepth && maint_count_q < MaintOpen)
+  else $error("dz_ace_master: more reads open than the line check can track");
 `endif
 
   // UNUSED INPUTS

@@ -816,6 +816,7 @@ module dz_l1_cache #(
       .byp_b_order_o   (byp_b_order),
       .byp_b_resp_o    (byp_b_resp),
       .rack_push_i     (rack_push),
+      .rack_idx_i      (mshr_cmd_idx),
       .rack_line_i     (rack_line),
       .rack_pend_line_i(rack_pend_line),
       .rack_pend_hit_o (rack_pend_hit)

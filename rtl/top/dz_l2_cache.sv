@@ -571,6 +571,7 @@ module dz_l2_cache #(
       .byp_b_order_o   (),
       .byp_b_resp_o    (),
       .rack_push_i     (rack_push),
+      .rack_idx_i      (mshr_cmd_idx),
       .rack_line_i     (rack_line),
       .rack_pend_line_i(rack_pend_line),
       .rack_pend_hit_o (rack_pend_hit)

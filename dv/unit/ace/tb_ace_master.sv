@@ -116,6 +116,7 @@ module tb_ace_master #(
   logic        [OrderBits-1:0] byp_b_order;
   logic        [          1:0] byp_b_resp;
   logic                        rack_push;
+  logic        [ MshrBits-1:0] rack_idx;
   logic        [ LineBits-1:0] rack_line;
   logic        [ LineBits-1:0] rack_pend_line;
   logic                        rack_pend_hit;
@@ -194,6 +195,7 @@ module tb_ace_master #(
       .byp_b_order_o   (byp_b_order),
       .byp_b_resp_o    (byp_b_resp),
       .rack_push_i     (rack_push),
+      .rack_idx_i      (rack_idx),
       .rack_line_i     (rack_line),
       .rack_pend_line_i(rack_pend_line),
       .rack_pend_hit_o (rack_pend_hit)
@@ -494,22 +496,26 @@ module tb_ace_master #(
   end
 
   // RACK ORDER MONITOR
-  // RACKs leave one per cycle in push order, so the RACK of a line is the one numbered by the
-  // pushes ahead of it. Pipe pushes are seen on rack_push, and internal pushes of bypass reads
-  // and CMOs on byp_r_valid and one cycle before cmo_done. A DVM Complete pushes unseen some
-  // cycles after its R beat, so the number is a lower bound and the check never fails a correct
-  // design. Whenever every RACK owed so far has been sent, the DVM Completes that ended on R
-  // have all been pushed and are added, which makes the number exact again.
-  longint unsigned                rack_index                [logic [LineBits-1:0]];
-  longint unsigned                pushes_seen = 0;
-  longint unsigned                dvm_unseen = 0;
-  longint unsigned                racks_sent = 0;
-  logic            [LineBits-1:0] monitor_cmo_lines         [$];
-  logic                           monitor_maint_dvm         [$];
+  // Every read owes a RACK from its last R beat, and RACKs answer reads in the order of those
+  // beats. An MSHR read's RACK may not leave before its install has pushed it.
+  typedef struct {
+    logic                coherent;
+    logic                mshr;
+    int unsigned         index;
+    logic                installed;
+    logic [LineBits-1:0] line;
+  } owed_t;
+
+  owed_t                          rack_due          [$];
+  logic            [LineBits-1:0] monitor_maint_line[$];
+  logic                           monitor_maint_dvm [$];
   logic                           monitor_ar_stalled = 1'b0;
 
   function automatic logic rack_owed(logic [LineBits-1:0] line);
-    return rack_index.exists(line) && (racks_sent < rack_index[line]);
+    foreach (rack_due[i]) begin
+      if (rack_due[i].coherent && rack_due[i].line == line) return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   always @(posedge clk) begin
@@ -532,28 +538,47 @@ module tb_ace_master #(
       if (mshr_ar_valid && rack_owed(mshr_ar_line)) holds_needed++;
       if (cmo_ar_valid && rack_owed(cmo_ar_line)) holds_needed++;
 
-      if (cmo_ar_valid && cmo_ar_ready) monitor_cmo_lines.push_back(cmo_ar_line);
-      if (cmo_done) begin
-        logic [LineBits-1:0] line;
-        line = monitor_cmo_lines.pop_front();
-        pushes_seen++;
-        rack_index[line] = pushes_seen;
-      end
-      if (rack_push) begin
-        pushes_seen++;
-        rack_index[rack_line] = pushes_seen;
-      end
-      if (byp_r_valid) pushes_seen++;
       if (ace_req.ar_valid && ace_rsp.ar_ready && ace_req.ar.id == MaintId) begin
         monitor_maint_dvm.push_back(ace_req.ar.snoop == ArSnoopDvmComplete);
+        monitor_maint_line.push_back(ace_req.ar.addr[AddrBits-1:OffsetBits]);
       end
-      if (ace_rsp.r_valid && ace_req.r_ready && ace_rsp.r.id == MaintId && ace_rsp.r.last) begin
-        if (monitor_maint_dvm.pop_front()) dvm_unseen++;
+      if (ace_req.rack) begin
+        if (rack_due.size() == 0) begin
+          fail("RACK with no read owing one");
+        end else begin
+          owed_t owed;
+          owed = rack_due.pop_front();
+          if (owed.mshr && !owed.installed) begin
+            fail($sformatf("RACK of MSHR %0d before its install", owed.index));
+          end
+        end
       end
-      if (ace_req.rack) racks_sent++;
-      if (racks_sent == pushes_seen + dvm_unseen) begin
-        pushes_seen += dvm_unseen;
-        dvm_unseen = 0;
+      if (rack_push) begin
+        int found;
+        found = -1;
+        foreach (rack_due[i]) begin
+          if (found < 0 && rack_due[i].mshr && !rack_due[i].installed &&
+              rack_due[i].index == int'(rack_idx)) begin
+            found = i;
+          end
+        end
+        if (found < 0) fail($sformatf("install of MSHR %0d with no read owing a RACK", rack_idx));
+        else rack_due[found].installed = 1'b1;
+      end
+      if (ace_rsp.r_valid && ace_req.r_ready && ace_rsp.r.last) begin
+        owed_t owed;
+        owed.mshr      = !ace_rsp.r.id[IdBits-1];
+        owed.installed = 1'b0;
+        owed.index     = int'(ace_rsp.r.id);
+        owed.coherent  = owed.mshr;
+        owed.line      = '0;
+        if (owed.mshr) begin
+          owed.line = mshr_line[owed.index];
+        end else if (ace_rsp.r.id == MaintId) begin
+          owed.coherent = !monitor_maint_dvm.pop_front();
+          owed.line     = monitor_maint_line.pop_front();
+        end
+        rack_due.push_back(owed);
       end
     end
   end
@@ -606,6 +631,7 @@ module tb_ace_master #(
         if (mshr_delay[index] == 0) begin
           void'(install_queue.pop_front());
           rack_push <= 1'b1;
+          rack_idx  <= MshrBits'(index);
           rack_line <= mshr_line[index];
           mshr_state[index] = MSHR_FREE;
           line_busy[cmo_index_of(mshr_line[index])] = 1'b0;
@@ -826,6 +852,7 @@ module tb_ace_master #(
     byp_w_data = '0;
     byp_w_strb = '0;
     rack_push = 0;
+    rack_idx = '0;
     rack_line = '0;
     rack_pend_line = '0;
     ar_valid_last = 0;

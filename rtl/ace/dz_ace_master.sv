@@ -175,6 +175,7 @@ module dz_ace_master #(
   logic                   rack_take_mshr;
   logic                   rack_take_coherent;
   logic [   LineBits-1:0] rack_take_line;
+  logic [   MshrBits-1:0] rack_take_idx;
   logic [  RackDepth-1:0] rack_mark;
   logic                   rack_room;
   logic                   rack_pop;
@@ -230,7 +231,7 @@ module dz_ace_master #(
     if (rack_take) begin
       rack_line_q[rack_wr_ptr_q]     <= rack_take_line;
       rack_coherent_q[rack_wr_ptr_q] <= rack_take_coherent;
-      rack_mshr_q[rack_wr_ptr_q]     <= MshrBits'(r_head.id);
+      rack_mshr_q[rack_wr_ptr_q]     <= rack_take_idx;
     end
     for (int unsigned slot = 0; slot < RackDepth; slot++) begin
       if (rack_mark[slot]) begin
@@ -565,6 +566,7 @@ module dz_ace_master #(
     rack_take_mshr     = r_head_mshr;
     rack_take_coherent = r_head_maint && maint_head_cmo;
     rack_take_line     = maint_head_line;
+    rack_take_idx      = MshrBits'(r_head.id);
     if (r_head_valid) begin
       if (r_head_mshr) begin
         r_head_pop = mshr_r_valid_o && mshr_r_ready_i;

@@ -319,13 +319,13 @@ module dz_pipe_load #(
 
   for (genvar way = 0; way < Ways; way++) begin : gen_poisoned
     assign s2_pt_vec[way] = !tag_rd_ue_i[way] && (tag_rd_state_i[way] == DZ_STATE_PT);
-    assign s2_poisoned_vec[way] = !tag_rd_ue_i[way] && ((tag_rd_state_i[way] == DZ_STATE_PD) ||
+    assign s2_poisoned_vec[way] = !tag_rd_ue_i[way] && (dz_state_poisoned(tag_rd_state_i[way]) ||
                                                         (tag_rd_state_i[way] == DZ_STATE_PT));
     assign s2_tag_err[way] = tag_rd_ue_i[way] || tag_rd_ce_i[way];
   end
 
   assign s2_poisoned_set = (s2_pt_vec != '0) || (s2_poisoned_vec == '1);
-  assign s2_hit_poisoned = s2_hit && (tag_rd_state_i[s2_hit_way] == DZ_STATE_PD);
+  assign s2_hit_poisoned = s2_hit && dz_state_poisoned(tag_rd_state_i[s2_hit_way]);
   assign s2_data_ue      = s2_poison && !s2_hit_poisoned;
 
   dz_find_first #(

@@ -213,12 +213,14 @@ module dz_pipe_main_commit #(
   assign s3_scrub_inval = s3_scrub_ue && !dz_state_dirty(s3_dec_q.tag_state);
   assign s3_kind = s3_cancel ? DZ_SR_RETRY : s3_dec_q.rsp_kind;
 
-  // A repair that reads an uncorrectable word invalidates a clean line and poisons a dirty one
+  // A repair that reads an uncorrectable word invalidates a clean line and poisons a dirty one,
+  // which keeps its Shared or Unique attribute
   assign s3_tag_wr_o = s3_valid_i && ((s3_dec_q.tag_wr && !s3_cancel) || s3_scrub_ue);
   assign s3_tag_mask_o = s3_dec_q.tag_mask;
   assign s3_tag_value_o = s3_dec_q.tag_value;
   assign s3_tag_state_o = !s3_scrub_ue ? s3_dec_q.tag_state :
-                          s3_scrub_inval ? DZ_STATE_I : DZ_STATE_PD;
+                          s3_scrub_inval ? DZ_STATE_I :
+                          dz_state_unique(s3_dec_q.tag_state) ? DZ_STATE_PD : DZ_STATE_PS;
   assign s3_plru_wr_o = s3_valid_i && s3_dec_q.plru_wr;
   assign s3_plru_bits_o = s3_dec_q.plru_bits;
   assign s3_mshr_alloc_o = s3_valid_i && s3_dec_q.mshr_cmd && !s3_cancel &&

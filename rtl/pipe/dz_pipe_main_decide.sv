@@ -300,7 +300,7 @@ module dz_pipe_main_decide #(
     assign s2_keep_way[way] = (s2_states[way] != DZ_STATE_I) && (|keep_match);
     assign s2_cmo_way[way] = cmo_busy_i && (s2_states[way] != DZ_STATE_I) &&
                              ({s2_tags[way], s2_set} == cmo_line_i);
-    assign s2_avail[way] = !s2_rsv_q[way] && (s2_states[way] != DZ_STATE_PD) &&
+    assign s2_avail[way] = !s2_rsv_q[way] && !dz_state_poisoned(s2_states[way]) &&
                            (s2_states[way] != DZ_STATE_PT) && !s2_ue[way] &&
                            !(lock_valid_i && (s2_states[way] != DZ_STATE_I) &&
                              ({s2_tags[way], s2_set} == lock_line_i)) && !s2_cmo_way[way] &&
@@ -357,7 +357,7 @@ module dz_pipe_main_decide #(
   for (genvar way = 0; way < Ways; way++) begin : gen_poisoned
     assign s2_pt_vec[way] = !s2_ue[way] && (s2_states[way] == DZ_STATE_PT);
     assign s2_poisoned_vec[way] = !s2_ue[way] && !s2_rsv_q[way] &&
-                                  ((s2_states[way] == DZ_STATE_PD) || (s2_states[way] == DZ_STATE_PT));
+                                  (dz_state_poisoned(s2_states[way]) || (s2_states[way] == DZ_STATE_PT));
   end
 
   assign s2_poisoned_set = (s2_pt_vec != '0) || (s2_poisoned_vec == '1);
@@ -545,7 +545,7 @@ module dz_pipe_main_decide #(
         dec.err_class    = DZ_EC_CE_TAG;
         dec.err_syndrome = s2_ce[way] ? 8'(tag_rd_syndrome_i[way]) : 8'(alt_rd_syndrome_i[way]);
       end
-      if ((state != DZ_STATE_I) && (state != DZ_STATE_PD) && (state != DZ_STATE_PT)) begin
+      if ((state != DZ_STATE_I) && !dz_state_poisoned(state) && (state != DZ_STATE_PT)) begin
         dec.scrub      = 1'b1;
         dec.data_rd    = 1'b1;
         dec.data_banks = '1;
@@ -586,7 +586,8 @@ module dz_pipe_main_decide #(
           s2_dec.tag_mask = Ways'(1) << s2_op_i.way;
           s2_dec.plru_wr  = 1'b1;
           if (mshr_ent_op_i[s2_dec.mshr_idx] == DZ_MSHR_CLEAN_UNIQUE) begin
-            s2_dec.tag_state = dz_state_dirty(s2_hit_state) ? DZ_STATE_UD : DZ_STATE_UC;
+            s2_dec.tag_state = dz_state_poisoned(s2_hit_state) ? DZ_STATE_PD :
+                               dz_state_dirty(s2_hit_state) ? DZ_STATE_UD : DZ_STATE_UC;
           end else if (mshr_ent_op_i[s2_dec.mshr_idx] == DZ_MSHR_MAKE_UNIQUE) begin
             // Zicboz: the way holds the zero line before any snoop or load can see it
             s2_dec.tag_state  = DZ_STATE_UD;
@@ -655,7 +656,7 @@ module dz_pipe_main_decide #(
           s2_dec.data_banks = '1;
           s2_dec.resv_clear = resv_valid_i && (resv_line_i == s2_op_i.line) &&
               !dz_state_unique(s2_snp_state);
-          s2_dec.err_valid = (s2_hit_state == DZ_STATE_PD);
+          s2_dec.err_valid = dz_state_poisoned(s2_hit_state);
           s2_dec.err_class = DZ_EC_POISON;
           // An invalidated Shared copy under a pending upgrade must be fetched again
           if (s2_mshr_hit_q && (s2_snp_state == DZ_STATE_I)) begin
@@ -700,6 +701,11 @@ module dz_pipe_main_decide #(
                        (s2_hit_state != DZ_STATE_PD))) begin
           s2_dec.rsp_fail   = 1'b1;
           s2_dec.resv_clear = 1'b1;
+        end else if ((s2_op_i.op != DZ_MP_DRAIN) && (s2_hit_state == DZ_STATE_PS)) begin
+          // An atomic on a poisoned Shared line is answered without an upgrade
+          s2_dec.rsp_kind  = DZ_SR_ERROR;
+          s2_dec.err_valid = 1'b1;
+          s2_dec.err_class = DZ_EC_POISON;
         end else if ((s2_op_i.op == DZ_MP_AMO_WR) && !s2_unique) begin
           // The line left between the halves of an AMO: start again from the read
           s2_dec.rsp_kind = DZ_SR_RETRY;
@@ -759,7 +765,7 @@ module dz_pipe_main_decide #(
         end else if (s2_mshr_hit_q) begin
           s2_dec.rsp_kind = DZ_SR_MSHR;
           s2_dec.rsp_wait = WaitBits'(s2_mshr_idx_q);
-        end else if (s2_hit && (s2_hit_state == DZ_STATE_PD)) begin
+        end else if (s2_hit && dz_state_poisoned(s2_hit_state)) begin
           // A poisoned line is never written back as good data; it stays and reports
           s2_dec.rsp_kind  = DZ_SR_ERROR;
           s2_dec.err_valid = 1'b1;
@@ -793,7 +799,7 @@ module dz_pipe_main_decide #(
       DZ_MP_FLUSH: begin
         s2_dec.data_way  = s2_op_i.way;
         s2_dec.tag_value = s2_tags[s2_op_i.way];
-        if (s2_states[s2_op_i.way] == DZ_STATE_PD) begin
+        if (dz_state_poisoned(s2_states[s2_op_i.way])) begin
           s2_dec.rsp_kind  = DZ_SR_ERROR;
           s2_dec.err_valid = 1'b1;
           s2_dec.err_class = DZ_EC_POISON;

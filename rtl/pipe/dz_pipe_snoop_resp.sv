@@ -14,7 +14,7 @@ module dz_pipe_snoop_resp (
 
   assign was_unique = dz_state_unique(state_i);
   assign dirty      = dz_state_dirty(state_i);
-  assign poisoned   = (state_i == DZ_STATE_PD);
+  assign poisoned   = dz_state_poisoned(state_i);
 
   always_comb begin
     cr_o    = '0;

@@ -347,8 +347,9 @@ package dz_pkg;
     DZ_STATE_SD = 3'd2,  // SharedDirty
     DZ_STATE_UC = 3'd3,  // UniqueClean
     DZ_STATE_UD = 3'd4,  // UniqueDirty
-    DZ_STATE_PD = 3'd5,  // poisoned dirty: uncorrectable data that may be the only copy
-    DZ_STATE_PT = 3'd6   // poisoned way: the tag was lost in both copies
+    DZ_STATE_PD = 3'd5,  // poisoned dirty: uncorrectable data that may be the only copy, Unique
+    DZ_STATE_PT = 3'd6,  // poisoned way: the tag was lost in both copies
+    DZ_STATE_PS = 3'd7   // poisoned dirty, held Shared (poisoned while SharedDirty)
   } dz_state_e;
 
   function automatic bit dz_state_unique(dz_state_e state);
@@ -356,7 +357,12 @@ package dz_pkg;
   endfunction
 
   function automatic bit dz_state_dirty(dz_state_e state);
-    return (state == DZ_STATE_SD) || (state == DZ_STATE_UD) || (state == DZ_STATE_PD);
+    return (state == DZ_STATE_SD) || (state == DZ_STATE_UD) || (state == DZ_STATE_PD) ||
+           (state == DZ_STATE_PS);
+  endfunction
+
+  function automatic bit dz_state_poisoned(dz_state_e state);
+    return (state == DZ_STATE_PD) || (state == DZ_STATE_PS);
   endfunction
 
   function automatic bit dz_state_valid(dz_state_e state);

@@ -104,10 +104,6 @@ module dz_tag_array #(
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) wr_en_i |-> (wr_way_mask_i != '0))
   else $error("dz_tag_array: write with an empty way mask");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   wr_en_i |-> (wr_state_i <= dz_pkg::DZ_STATE_PT))
-  else $error("dz_tag_array: write of an undefined line state");
 `endif
 
 endmodule

@@ -261,7 +261,7 @@ module dz_evict_buffer_formal #(
       assume (free_count != '0);
       assume (!snp_valid_i && !stage_valid_q[2]);
       assume ((alloc_op_i == DZ_EVICT_EVICT) != dz_state_dirty(alloc_state_i));
-      assume (alloc_state_i != DZ_STATE_PD);
+      assume (!dz_state_poisoned(alloc_state_i));
       assume (alloc_op_i <= DZ_EVICT_EVICT);
       assume (alloc_keep_i == (alloc_op_i == DZ_EVICT_WRITE_CLEAN));
       for (int entry = 0; entry < Entries; entry++) begin

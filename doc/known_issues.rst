@@ -24,7 +24,7 @@ Failing tests
    * - ``feat_ecc_poison``, ``feat_ecc_victim``, ``feat_flush_poison``, ``feat_ecc_scrub``
      - the ACE checker does not know that a line is poisoned, so it rejects the answers that the snoop table gives for a poisoned dirty line (for example CleanInvalid answered W E and the line kept)
    * - ``feat_ecc_rand_double``
-     - as above, and a SharedDirty line with a double-bit error is answered with WasUnique set, as if it had been held Unique. The specification gives the poisoned row for a dirty line without saying what a line poisoned from SharedDirty answers
+     - as above
    * - ``feat_pf_stream``
      - the L1 prefetcher is not connected, so PF_EN has no effect and nothing is prefetched
    * - ``feat_regs``

@@ -70,6 +70,7 @@ Not built or not measured
 - A main-pipe access that reads an uncorrectable word is cancelled in stage 3 from the decoded data, and a repair's tag write and corrected-line write are chosen there too. This puts the data-RAM read and SECDED decode in front of the tag write enable, the MSHR command and the eviction allocation. ``make synth`` has not been run on it.
 - A load whose word is uncorrectable in a line that is not poisoned replays until its repair has run. The repair goes ahead of every main-pipe source except fill installs, but the specification gives no bound for that wait.
 - A posted store dropped on a poisoned way or set is logged as POISON but is not reported to the next fence.
+- A fill answered with PassDirty, IsShared and an error installs the line poisoned Unique, although other caches may hold it Shared. Only a repair keeps the Shared attribute of a line it poisons. The L2 has no poisoned Shared state at all.
 - The top-level monitor accepts, for any snoop whose CR follows an AW of its line, an answer from the line as it was before that write, without checking that the snoop came before AWVALID. With R errors on, stores that a failed fill may have dropped are counted as possibly dropped, which weakens the load checks of those runs. The store-merge-buffer-full and replay-queue-full cover points are read from a held-off store or load channel, which stands in for them.
 - The RTL has no assertion of one outstanding transaction per line. Only the testbench's ACE checker checks it.
 - ECC at the top level: errors are injected by a testbench backdoor into the behavioral SRAM models (see the verification notes). The random ECC tests cannot tell which injected flips a hit consumed, so they check that no error is returned as good data and count the reports per set, not per flip.

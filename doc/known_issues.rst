@@ -21,14 +21,12 @@ Failing tests
      - the ACE checker stops on a second transaction to a line that already has one outstanding from the same cache. The two L2 tests passed on the RTL of the middle of the session and fail after the last changes to the shared eviction, snoop and maintenance units were merged. The change that broke them is not yet found
    * - ``top_b6_rand_c2``, ``top_b6_snoop_matrix``, ``top_b6_long_*``
      - the testbench at build 6 (16 ways, 128-byte lines, 32 MSHRs) still does not compile within the 12-minute build budget. The random fill of the SRAM models is no longer unrolled, which took the generated C++ from 198 MB to 43 MB, but the C++ compile still runs past the budget
-   * - ``feat_ecc_poison``, ``feat_ecc_victim``, ``feat_flush_poison``, ``feat_ecc_scrub``
-     - the ACE checker does not know that a line is poisoned, so it rejects the answers that the snoop table gives for a poisoned dirty line (for example CleanInvalid answered W E and the line kept)
    * - ``feat_ecc_rand_double``
-     - as above, and a SharedDirty line with a double-bit error is answered with WasUnique set, as if it had been held Unique. The specification gives the poisoned row for a dirty line without saying what a line poisoned from SharedDirty answers
+     - a line poisoned while SharedDirty answers a CleanInvalid with WasUnique and Error (seed 309, cache 3, line 0x100040), where the specification (Snoops) gives Error alone, because the line is held Shared. The test stops there, so its counts are not printed
    * - ``feat_pf_stream``
      - the L1 prefetcher is not connected, so PF_EN has no effect and nothing is prefetched
    * - ``feat_regs``
-     - the test still expects CTRL.CACHE_EN, which has been removed from the register map (reset value 0x0000_7A18). A CBO_FLUSH of a clean line held Unique issues no Evict with EVICT_EN set
+     - a CBO_FLUSH of a clean line held Unique issues no Evict with EVICT_EN set. The rest of the test (reset values, writable bits, PSLVERR, the log and its write-one-to-clear bits, IRQ_EN, LR_WINDOW) passes
    * - ``feat_ord_nc_busy``
      - with the bypass busy with earlier loads of one ordering ID, an NC or device store to another line of that ID raises AW before the older load's AR and R
    * - ``l2tb_snoop_idle_b1``
@@ -47,7 +45,7 @@ Cover points not hit
 
 In the last full ``make test``, builds 0, 2, 4 and 7 each hit 49 of the 66 cover points of the top-level testbench (``verification.rst``), summed over each build's tests. The same 17 were missed at every build:
 
-- ``snoop_<type>_on_poisoned`` for the eight snoop types: the ECC feature tests that poison a line stop on the ACE checker before they snoop it (see above), and the random tests inject no errors.
+- ``snoop_MakeInvalid_on_poisoned``: a poisoned line answers MakeInvalid with WasUnique alone, as a line held Unique does, so the CR never singles out the poisoned state. ``feat_ecc_poison`` sends the snoop and checks that the line is discarded. The other seven ``snoop_<type>_on_poisoned`` points are hit by ``feat_ecc_poison`` since the checker and monitor model poisoned lines (a run at build 0 only, not a full ``make test``).
 - ``snoop_vs_read_before_rack``: our interconnect never snoops a line between the first R beat and the RACK of a read of it, as the specification requires of it. The cache's behaviour in that case is not tested.
 - ``snoop_ReadOnce_on_UC``, ``snoop_ReadClean_on_UC``, ``snoop_ReadNotSharedDirty_on_UC``, ``snoop_ReadShared_on_UC``, ``snoop_MakeInvalid_on_UC``, ``snoop_MakeInvalid_on_SC`` and ``snoop_CleanInvalid_on_SC``: these snoops get the same CR from UC as from UD, or from SC as from I, and the monitor never knows that a line is UC rather than UD (a store may have dirtied it) or SC rather than I (clean lines are dropped silently), so a CR never singles out these states. ``top_snoop_matrix`` sets up each state and checks each answer directly.
 - ``snoop_vs_eviction_before_awvalid``: hit at builds 0, 4 and 7 earlier in the session, missed since an eviction entry holds AWVALID until every snoop of its line has had its CR taken. That change is the likely cause, because the monitor then sees the snoop's CR before any AW of the line, but this has not been analysed. The eviction buffer's unit tests snoop entries before AWVALID directly.
@@ -65,7 +63,7 @@ Not built or not measured
 - L1 eviction: an eviction entry does not raise AWVALID while any snoop to its line is in the snoop queue, dispatched or not, or waits for its CR handshake. Under a stream of snoops to one line this delays the write without a stated bound. No test measures it.
 - L1 wake-ups: the atomics unit, the maintenance engine and the replay queue take an MSHR or eviction completion of the last three cycles as the completion they were told to wait for. When the index was freed and reused within those cycles, the waiter retries once too early and then waits again. The maintenance engine excludes an eviction entry that its own CBO allocated, because there a wrong wake-up answered the CBO before its write.
 - Second review S2 in the L2 top: the probe table's reprobe of a grant made after an early probe is unit-tested, and ``l2tb_s2_grant_after_probe_b1`` sends invalidating snoops 0 to 15 cycles after an L1's request of a line the L2 holds, but no test checks from the ports that a grant fell between the early probe and the snoop's decision. The probe table's unit test runs the early-probe mode without the stage-4 answer, which only the L2 tests reach.
-- Second review S3: a fill answered with PassDirty and an error installs the line poisoned (``top_s3_error_fill_dirty``, unit test ``mshr_*``), and ``feat_flush_poison`` flushes and cleans a poisoned line, but it stops on the ACE checker, which does not model poisoned lines (see above).
+- Second review S3: a fill answered with PassDirty and an error installs the line poisoned (``top_m_poisoned_fill_store``, unit test ``mshr_*``), and ``feat_flush_poison`` flushes and cleans a poisoned line. The ACE checker learns that a line is poisoned only from such a fill or from a snoop answer with Error that keeps a dirty line, because poisoning itself is not seen at the ports. A Unique line that may be dirty and answers with Error and keeps its copy stays only possibly dirty in the checker, because a clean line with an uncorrectable word answers the same bits.
 - ECC repairs in the L1 main pipe (the repair and scrub operation, tag repair from the other copy, poisoned ways, cancelled accesses and the error events) have no unit test of their own. They are checked at the top level by the ECC feature tests.
 - A main-pipe access that reads an uncorrectable word is cancelled in stage 3 from the decoded data, and a repair's tag write and corrected-line write are chosen there too. This puts the data-RAM read and SECDED decode in front of the tag write enable, the MSHR command and the eviction allocation. ``make synth`` has not been run on it.
 - A load whose word is uncorrectable in a line that is not poisoned replays until its repair has run. The repair goes ahead of every main-pipe source except fill installs, but the specification gives no bound for that wait.

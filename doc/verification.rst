@@ -48,6 +48,7 @@ Top-level testbench
 ``dv/tb/dz_tb_top.sv`` builds one to four L1 caches of one configuration with the interconnect (``dv/ace``), a core agent per cache and an ACE monitor per port. Reset starts from random state (``+verilator+rand+reset+2``, ``--x-initial unique``), and assertions are on. A watchdog fails any run that makes no progress for 20,000 cycles.
 
 - The interconnect snoops every other master for each coherent request, serializes requests per line, and checks the cache's side of ACE: handshake stability, W and CD beat counts, CR and CD order, one transaction per line, RACK and WACK counts, the snoop table, at most one Unique holder and exactly one dirty owner per line.
+- The checker knows a line is poisoned when a fill arrives with PassDirty and an error, or when a dirty line answers a snoop with Error and keeps its copy. A known poisoned line must answer as the poisoned column of the snoop table gives, with WasUnique only when it is held Unique, and a poisoned Shared line must never be written back. A poisoned Unique line may also answer as UniqueDirty, because CBO_ZERO clears the poison without ACE traffic. Tests that inject double-bit errors let the monitor consider every possibly dirty line as possibly poisoned, and accept Error added to an answer that transfers data.
 - The ACE monitor of each port keeps what the cache may hold per line and checks every CR against the snoop table. A snoop takes effect in the main pipe, and its CR may follow the AW handshake of a write of its line that the snoop met before AWVALID (CR order and CR backpressure allow that). For such a snoop the monitor also accepts the answer from the line as it was before the write, and applies the write after it. An Evict of a line that the monitor holds dirty is not an error while a snoop of that line is unanswered, because the snoop may have taken the dirty data. The interconnect's checker judges that case from the state at the AC handshake.
 - The scoreboard checks every load against the per-address order of stores. Store data is unique per byte, and a load fails when the value it returns cannot be placed in the coherence order, is older than a value its core has already seen, or is older than its core's own latest store. AMO and SC results are checked too. At the end of every test every line is flushed and the memory image is compared byte by byte.
 - Tests are selected by plusarg. The list covers the main path, every snoop type against every line state, atomics, CBOs, fences, NC ordering and exclusives, R and B errors, reset in mid-traffic, the design-review cases, and random mixes of one to four caches over a small address pool at the default build and four L1 corners.
@@ -107,7 +108,7 @@ The backdoor assumes only what the wrappers show: one SECDED word of 72 bits per
    * - ``feat_ecc_rand_double``
      - double-bit flips (data bits only, and tag flips in one copy) under the same traffic. Data returned as good is checked by the scoreboard, lines that reported no error are compared in the final image, and the log, error responses and interrupt are counted
 
-Both random tests print their counts on the lines ``ECC SINGLE`` and ``ECC DOUBLE`` and a ``REQUIREMENT`` line. A flip can land in a way that holds no line, and the load pipe reads every way of a bank, so the backdoor cannot tell which flips a hit consumed. The random tests therefore check that no error was ever returned as good data and that the reports add up per set, and the directed tests check the outcome of each case exactly.
+Both random tests print their counts on the lines ``ECC SINGLE`` and ``ECC DOUBLE`` and a ``REQUIREMENT`` line. The double-bit test prints the flips injected, read in error, rewritten or never read, the events reported through the log and the caches that raised the interrupt, the error responses, the lines left poisoned at the end (their final flush answers ``DZ_ERR_ECC``) and the loads returned as good data with a wrong value. A flip can land in a way that holds no line, and the load pipe reads every way of a bank, so the backdoor cannot tell which flips a hit consumed. The random tests therefore check that no error was ever returned as good data and that the reports add up per set, and the directed tests check the outcome of each case exactly.
 
 Other features
 --------------
@@ -118,7 +119,7 @@ Other features
    * - Test
      - What it checks
    * - ``feat_regs``
-     - reset value of every register, every writable bit and reserved bits reading zero, PSTRB, writes to read-only registers ignored without an error, PSLVERR on unmapped and unaligned addresses with no effect, ERR_STATUS write-one-to-clear bit by bit, OVERFLOW and the freeing of the log, IRQ_EN, CE_COUNT cleared by a write, and the effect of CACHE_EN, EVICT_EN and LR_WINDOW at the ACE port
+     - reset value of every register, every writable bit and reserved bits reading zero, PSTRB, writes to read-only registers ignored without an error, PSLVERR on unmapped and unaligned addresses with no effect, ERR_STATUS write-one-to-clear bit by bit for BUS_READ, BUS_WRITE and OVERFLOW, the log of each and its freeing, IRQ_EN, CE_COUNT cleared by a write, and the effect of EVICT_EN and LR_WINDOW at the ACE port. The other controls are checked where their feature is: ECC_CORR_EN and the CE_DATA interrupt enable in ``feat_ecc_ce``, SCRUB_EN and SCRUB_INTERVAL in ``feat_ecc_scrub``, PF_EN and PF_CTRL in ``feat_pf_stream``
    * - ``feat_flush``
      - the clean and invalidate forms of the whole-cache flush on dirty and clean lines in every way of six sets, made dirty by store and AMO hits: FLUSH_BUSY, FLUSH read back, memory holding every dirty line when FLUSH_BUSY falls, lines kept or dropped, a start while busy ignored, and a poisoned line reported and kept
    * - ``feat_flush_rand``
@@ -138,6 +139,29 @@ Other features
    * - ``feat_replay_err``
      - every load that waits on a fill that fails gets ``DZ_ERR_BUS``, and loads of other lines do not
 
+Protocol model cases
+====================
+
+Each counterexample that the protocol models found (``protocol_model.rst``, Counterexamples) is a directed top-level test where the ports can express it (``dv/tests/dz_tb_model_cases.svh``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Case and what is checked
+   * - ``top_m_writeback_order``
+     - write-back order after CleanShared: cache 1 cleans a line dirty in cache 0, cache 0 stores again after 0 to 23 cycles and the line is evicted by WriteBack. A CleanInvalid round then leaves memory with the later store
+   * - ``top_m_stranded_store``
+     - a stranded store: the line that a store's ReadUnique brought in is taken by a ReadUnique snoop, or pressed out by misses to its set, 0 to 7 cycles after the last R beat. The next fence is answered within 4,000 cycles and the store is seen
+   * - ``top_m_poisoned_fill_store``
+     - a poisoned fill under a waiting store: a posted store of cache 1 misses on a line poisoned in cache 0. The fill arrives with PassDirty and an error, the line is installed poisoned, the store is dropped and logged as BUS_READ from the line fill, the next fence (only) answers ``DZ_ERR_BUS``, loads answer ``DZ_ERR_ECC`` and memory keeps its old data
+   * - ``top_m_late_free_wake``, ``top_b2_m_late_free_wake``
+     - a late free-MSHR wake-up: with every MSHR busy with loads, a load of another line is issued 30 to 55 cycles after the first AR (fixed 40-cycle reads), so one of them reaches the main pipe just before a fill install. Each is answered within 3,000 cycles
+   * - ``top_m_load_register``
+     - load-pipe registration against a fill install: 24 loads of a pending line, one a cycle, across the last R beat and the install. Each is answered within 3,000 cycles
+
+The retire bound (every MSHR freed within 4 cycles of its last R beat) has no test, because an MSHR being freed is not seen at the ports and the specification gives no bound on the AR or RACK that follows it.
+
 Long random suite
 =================
 
@@ -146,6 +170,8 @@ Every L1 build runs the ``top_*long_*`` tests, each of 20,000 core operations ac
 - The address pool has one or two sets holding one to three lines more than the ways, so lines collide and are evicted, and ``mshrs`` + 4 lines spread over other sets, so every MSHR can be busy. Between 40% and 90% of the accesses go to the colliding lines.
 - Every ACE channel has random backpressure (AR, AW, W, CR and CD ready 40% to 100% of cycles, gaps in R, B and AC), and the cores leave random gaps between requests.
 - The flavors weight the mix: ``mix`` (loads, stores, atomics, LR/SC, CBOs, fences, NC and device accesses with exclusives), ``atomics``, ``cbo``, ``nc``, ``phantom`` (snoops of every read type, CleanShared and CleanInvalid from a master that is not modelled), ``busy`` (no gaps, slow interconnect), ``errors`` (R and B errors at 1 to 5 per thousand) and ``reset`` (four resets in mid-traffic, each followed by requests waiting for the first cycle after the sweep).
+
+The plusarg ``+pf_en`` sets CTRL.PF_EN in every cache before the traffic of a ``random`` or ``long`` test, so the same mixes run with the prefetcher on.
 
 With R errors on, a store whose line fill failed may be dropped. The model then treats every store and CBO_ZERO of that core and line that is younger than its last answered fence as possibly dropped: a load may return the value before it, and the final image may lack it.
 

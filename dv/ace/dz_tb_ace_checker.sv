@@ -22,14 +22,18 @@ module dz_tb_ace_checker #(
   typedef logic [IdBits-1:0] id_t;
 
   // Line state as seen from the port; a Unique line may have turned dirty unseen, and a line
-  // that answered a read snoop from T_U with data but no PassDirty is Shared, clean or dirty (T_SM)
+  // that answered a read snoop from T_U with data but no PassDirty is Shared, clean or dirty (T_SM).
+  // T_PU and T_PS are poisoned dirty lines held Unique or Shared, known from a fill taken with
+  // PassDirty and an error or from a snoop answer that kept a dirty line with Error set.
   typedef enum logic [2:0] {
     T_I,
     T_S,
     T_SD,
     T_SM,
     T_U,
-    T_UD
+    T_UD,
+    T_PU,
+    T_PS
   } track_e;
 
   typedef enum int {
@@ -114,11 +118,55 @@ module dz_tb_ace_checker #(
   endfunction
 
   function automatic bit dirty(track_e state);
-    return state == T_SD || state == T_UD;
+    return state inside {T_SD, T_UD, T_PU, T_PS};
   endfunction
 
   function automatic bit unique_state(track_e state);
-    return state == T_U || state == T_UD;
+    return state inside {T_U, T_UD, T_PU};
+  endfunction
+
+  function automatic bit poisoned(track_e state);
+    return state == T_PU || state == T_PS;
+  endfunction
+
+  // Whether cr is an answer of the poisoned column, and whether the line then stays poisoned.
+  // An L2 whose L1 keeps a Shared copy answers a ReadShared as a ReadClean and keeps the line.
+  function automatic bit poisoned_fits(logic [3:0] snoop, bit held_unique, logic [4:0] cr,
+                                       output bit keeps);
+    logic [4:0] expected;
+    poisoned_entry(snoop, held_unique, expected, keeps);
+    if (cr == expected) return 1'b1;
+    if (Cfg.variant == dz_pkg::DZ_VARIANT_L2 && snoop == dz_pkg::AcSnoopReadShared) begin
+      poisoned_entry(dz_pkg::AcSnoopReadClean, held_unique, expected, keeps);
+      return cr == expected;
+    end
+    return 1'b0;
+  endfunction
+
+  // Poisoned column of the snoop table: CR bits and whether the line stays, poisoned. A line
+  // poisoned while Shared answers with WasUnique clear and keeps its Shared attribute.
+  function automatic void poisoned_entry(logic [3:0] snoop, bit held_unique, output logic [4:0] cr,
+                                         output bit keeps);
+    logic [4:0] w;
+    w = held_unique ? (5'b1 << dz_pkg::CrWasUnique) : 5'b0;
+    keeps = 1'b1;
+    case (snoop)
+      dz_pkg::AcSnoopReadOnce, dz_pkg::AcSnoopReadClean, dz_pkg::AcSnoopReadNotSharedDirty,
+      dz_pkg::AcSnoopCleanShared: begin
+        cr = w | (5'b1 << dz_pkg::CrIsShared) | (5'b1 << dz_pkg::CrError) |
+             (5'b1 << dz_pkg::CrDataTransfer);
+      end
+      dz_pkg::AcSnoopReadShared, dz_pkg::AcSnoopReadUnique: begin
+        cr = w | (5'b1 << dz_pkg::CrPassDirty) | (5'b1 << dz_pkg::CrError) |
+             (5'b1 << dz_pkg::CrDataTransfer);
+        keeps = 1'b0;
+      end
+      dz_pkg::AcSnoopCleanInvalid: cr = w | (5'b1 << dz_pkg::CrError);
+      default: begin
+        cr = w;
+        keeps = 1'b0;
+      end
+    endcase
   endfunction
 
   function automatic coh_e read_kind(logic [3:0] snoop, logic [1:0] domain);
@@ -198,6 +246,17 @@ module dz_tb_ace_checker #(
     shared = rresp[dz_pkg::RrespIsShared];
     passed = rresp[dz_pkg::RrespPassDirty];
     if (rresp[1] && !passed) return;
+    // A fill passed dirty with an error installs the line poisoned
+    if (rresp[1]) begin
+      if (rec.kind inside {C_READ_SHARED, C_READ_UNIQUE}) begin
+        set_state(master, rec.line, (shared && rec.kind == C_READ_SHARED) ? T_PS : T_PU);
+      end else begin
+        fail(master, $sformatf("PassDirty with an error on a dataless read, line 0x%0h",
+                               rec.line));
+      end
+      check_owners(master, rec.line);
+      return;
+    end
     case (rec.kind)
       C_READ_SHARED:   set_state(master, rec.line, shared ? (passed ? T_SD : T_S)
                                                           : (passed ? T_UD : T_U));
@@ -205,6 +264,7 @@ module dz_tb_ace_checker #(
       C_CLEAN_UNIQUE: begin
         if (now == T_S || now == T_SM) set_state(master, rec.line, T_U);
         else if (now == T_SD) set_state(master, rec.line, T_UD);
+        else if (now == T_PS) set_state(master, rec.line, T_PU);
       end
       C_MAKE_UNIQUE:   set_state(master, rec.line, T_UD);
       C_CLEAN_INVALID: set_state(master, rec.line, T_I);
@@ -235,6 +295,26 @@ module dz_tb_ace_checker #(
     if (rec.snoop[3:1] == 3'b111) begin
       if (cr != '0) fail(master, $sformatf("DVM snoop answered with CR %b", cr));
       return;
+    end
+
+    // A known poisoned line answers as the poisoned column gives. CBO_ZERO clears the poison
+    // of a line held Unique without ACE traffic, so T_PU may also answer as UniqueDirty.
+    if (poisoned(rec.snapshot)) begin
+      logic [4:0] expected;
+      bit keeps;
+      poisoned_entry(rec.snoop, rec.snapshot == T_PU, expected, keeps);
+      now = state_of(master, rec.line);
+      if (poisoned_fits(rec.snoop, rec.snapshot == T_PU, cr, keeps)) begin
+        if (now != T_I && !keeps) set_state(master, rec.line, T_I);
+        return;
+      end
+      if (rec.snapshot == T_PU) begin
+        rec.snapshot = T_UD;
+        if (now == T_PU) set_state(master, rec.line, T_UD);
+      end else if (!rec.written_back) begin
+        fail(master, $sformatf("snoop %b of poisoned Shared line 0x%0h answered CR %b, expected %b",
+                               rec.snoop, rec.line, cr, expected));
+      end
     end
     if (passed && !data) fail(master, "PassDirty without DataTransfer");
     if (was_unique && !unique_state(rec.snapshot)) begin
@@ -271,10 +351,20 @@ module dz_tb_ace_checker #(
       fail(master, $sformatf("dirty line 0x%0h left by Evict", rec.line));
     end
 
+    // A dirty line that keeps its copy with Error set has turned poisoned unseen. A Unique
+    // line that may be dirty keeps T_U, because a clean one with an uncorrectable word answers
+    // the same bits.
     now = state_of(master, rec.line);
+    if (error && (dirty(rec.snapshot) || rec.snapshot == T_U) && now != T_I) begin
+      bit keeps;
+      if (poisoned_fits(rec.snoop, unique_state(rec.snapshot), cr, keeps) && keeps) begin
+        if (dirty(rec.snapshot)) set_state(master, rec.line, unique_state(rec.snapshot) ? T_PU : T_PS);
+        return;
+      end
+    end
     case (rec.snoop)
       dz_pkg::AcSnoopReadUnique, dz_pkg::AcSnoopMakeInvalid: next = T_I;
-      dz_pkg::AcSnoopCleanInvalid: next = error ? now : T_I;
+      dz_pkg::AcSnoopCleanInvalid: next = (error && !data) ? now : T_I;
       dz_pkg::AcSnoopCleanShared: begin
         if (!shared) next = T_I;
         else if (error) next = now;
@@ -430,9 +520,12 @@ module dz_tb_ace_checker #(
               foreach (snoops[m][i]) pending |= snoops[m][i].line == rec.line;
               if (!pending) fail(m, $sformatf("Evict of dirty line 0x%0h", rec.line));
             end
+            if (state == T_PS && rec.kind != C_EVICT) begin
+              fail(m, $sformatf("poisoned line 0x%0h written back", rec.line));
+            end
             if (rec.kind == C_WRITE_CLEAN) begin
-              if (state == T_UD) set_state(m, rec.line, T_U);
-              if (state == T_SD || state == T_SM) set_state(m, rec.line, T_S);
+              if (state == T_UD || state == T_PU) set_state(m, rec.line, T_U);
+              if (state == T_SD || state == T_SM || state == T_PS) set_state(m, rec.line, T_S);
             end else begin
               set_state(m, rec.line, T_I);
             end

@@ -192,7 +192,8 @@ module dz_tb_ace_mon #(
     ST_SD,
     ST_UC,
     ST_UD,
-    ST_PD
+    ST_PD,  // poisoned, held Unique
+    ST_PS   // poisoned, held Shared
   } state_e;
 
   localparam logic [4:0] CrW = 5'b10000;
@@ -201,9 +202,15 @@ module dz_tb_ace_mon #(
   localparam logic [4:0] CrE = 5'b00010;
   localparam logic [4:0] CrD = 5'b00001;
 
-  // Snoop response table of the specification: CR bits and the state left behind
+  // Snoop response table of the specification: CR bits and the state left behind. A line
+  // poisoned while Shared answers as the poisoned column without WasUnique and stays Shared.
   function automatic void table_entry(logic [3:0] snoop, state_e state, output logic [4:0] cr,
                                       output state_e next);
+    bit shared_poison;
+    shared_poison = (state == ST_PS);
+    if (shared_poison) begin
+      state = ST_PD;
+    end
     cr = '0;
     next = state;
     if (state == ST_I) begin
@@ -264,16 +271,26 @@ module dz_tb_ace_mon #(
       end
       default: ;
     endcase
+    if (shared_poison) begin
+      cr &= ~CrW;
+      if (next == ST_PD) begin
+        next = ST_PS;
+      end
+    end
   endfunction
 
   // States the cache may really be in: clean lines may have been dropped without a trace
   function automatic void possible(line_t l, ref state_e states[$]);
     states.delete();
     if (l.poisoned) begin
-      states.push_back(ST_PD);
+      states.push_back(l.held == HELD_S ? ST_PS : ST_PD);
+      // CBO_ZERO clears the poison of a line held Unique without ACE traffic
+      if (l.held == HELD_U) states.push_back(ST_UD);
       return;
     end
-    if (SilentPoison && l.may_dirty) states.push_back(ST_PD);
+    if ((SilentPoison || silent_poison) && l.may_dirty) begin
+      states.push_back(l.held == HELD_S ? ST_PS : ST_PD);
+    end
     case (l.held)
       HELD_S: begin
         if (l.dirty) begin
@@ -301,13 +318,41 @@ module dz_tb_ace_mon #(
              (state == ST_UC || state == ST_UD) ? HELD_U : HELD_I;
     l.dirty = (state == ST_SD || state == ST_UD);
     l.may_dirty = l.dirty || (l.held == HELD_U);
-    l.poisoned = (state == ST_PD);
+    l.poisoned = (state == ST_PD || state == ST_PS);
     if (l.poisoned) begin
-      l.held = HELD_U;
+      l.held = (state == ST_PS) ? HELD_S : HELD_U;
       l.dirty = 1;
       l.may_dirty = 1;
     end
     return l;
+  endfunction
+
+  // A snoop that reads an uncorrectable word of a line that is not poisoned adds Error to the
+  // answer that transfers the data
+  function automatic bit cr_fits(logic [4:0] resp, logic [4:0] cr);
+    return resp == cr || ((SilentPoison || silent_poison) && (cr & CrD) != 0 && resp == (cr | CrE));
+  endfunction
+
+  // Whether resp answers snoop from state, and the state it leaves. An L2 whose L1 keeps a
+  // Shared copy of a poisoned line answers a ReadShared as a ReadClean and keeps the line.
+  function automatic bit entry_fits(logic [3:0] snoop, state_e state, logic [4:0] resp,
+                                    bit exact, output logic [4:0] cr, output state_e next);
+    table_entry(snoop, state, cr, next);
+    if (exact ? (resp == cr) : cr_fits(resp, cr)) begin
+      return 1;
+    end
+    if (Cfg.variant == DZ_VARIANT_L2 && snoop == AcSnoopReadShared &&
+        (state == ST_PD || state == ST_PS)) begin
+      logic [4:0] alt;
+      state_e alt_next;
+      table_entry(AcSnoopReadClean, state, alt, alt_next);
+      if (resp == alt) begin
+        cr = alt;
+        next = alt_next;
+        return 1;
+      end
+    end
+    return 0;
   endfunction
 
   // Match a CR against the states l allows; returns the merged new state through next_line
@@ -324,8 +369,8 @@ module dz_tb_ace_mon #(
       foreach (states[k]) begin
         logic [4:0] cr;
         state_e next;
-        table_entry(snoop, states[k], cr, next);
-        if (resp == cr) begin
+        // a cover point counts only the state whose table entry the answer matches exactly
+        if (entry_fits(snoop, states[k], resp, 1'b1, cr, next)) begin
           hits++;
           only = states[k];
         end
@@ -337,9 +382,10 @@ module dz_tb_ace_mon #(
     foreach (states[k]) begin
       logic [4:0] cr;
       state_e next;
-      table_entry(snoop, states[k], cr, next);
+      bit fits;
+      fits = entry_fits(snoop, states[k], resp, 1'b0, cr, next);
       allowed = {allowed, $sformatf(" %s:%b", states[k].name(), cr)};
-      if (resp == cr) begin
+      if (fits) begin
         line_t n;
         n = line_from(next);
         if (!matched) begin
@@ -517,7 +563,7 @@ module dz_tb_ace_mon #(
             endcase
           end else if (ace_rsp_i.r.resp[RrespPassDirty]) begin
             // poisoned data passed dirty stays here as a poisoned line
-            l.held = HELD_U;
+            l.held = ace_rsp_i.r.resp[RrespIsShared] ? HELD_S : HELD_U;
             l.dirty = 1;
             l.may_dirty = 1;
             l.poisoned = 1;

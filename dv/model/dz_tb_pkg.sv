@@ -122,6 +122,9 @@ package dz_tb_pkg;
   // Coherent reads in flight per cache and line, kept by the ACE monitors for the core agents
   int pending_read_shared[MaxCores][logic [63:0]];
 
+  // Set by tests that inject double-bit errors: a dirty line may then turn poisoned unseen
+  bit silent_poison;
+
   // TRANSACTION
   class dz_tb_txn;
     int         core;

@@ -51,8 +51,10 @@ package dz_tb_inject_pkg;
   dz_tb_ram   rams[$];
   dz_tb_flip  flips[$];
 
+  // Called from every bound RAM, so kept out of line to keep the C++ small at large builds
   // Index after the bracket that follows key in path, or -1
   function automatic int index_after(string path, string key);
+    /* verilator no_inline_task */
     int value;
     int at;
     at = -1;
@@ -74,6 +76,7 @@ package dz_tb_inject_pkg;
   endfunction
 
   function automatic bit contains(string path, string key);
+    /* verilator no_inline_task */
     for (int i = 0; i + key.len() <= path.len(); i++) begin
       if (path.substr(i, i + key.len() - 1) == key) begin
         return 1;
@@ -83,6 +86,7 @@ package dz_tb_inject_pkg;
   endfunction
 
   function automatic dz_tb_ram register(string path, int depth, int width);
+    /* verilator no_inline_task */
     dz_tb_ram r;
     r = new();
     r.id = rams.size();

@@ -1103,9 +1103,20 @@
     endtask
 
     // RANDOM
+    // +pf_en sets CTRL.PF_EN in every cache before random traffic
+    task pf_enable_from_plusarg();
+      if ($test$plusargs("pf_en")) begin
+        for (int c = 0; c < NumCaches; c++) begin
+          set_ctrl_bits(c, CtrlPfEn, 1'b1);
+        end
+        $display("RANDOM prefetcher enabled (CTRL.PF_EN) in every cache");
+      end
+    endtask
+
     task t_random(string flavor);
       make_pool(16, 4);
       u_ic.set_mode_random();
+      pf_enable_from_plusarg();
       case (flavor)
         "stores": begin
           mix.load = 25;
@@ -1180,6 +1191,7 @@
       $display("RANDOM %s: %0d lines, %0d colliding (%0d%% of accesses), ACE ready %0d%%",
                flavor, pool.size(), hot_lines, hot_pct, u_ic.ready_pct);
       $display("RANDOM %s: ACE gaps %0d%%, core gaps %0d%%", flavor, u_ic.gap_pct, mix.gap_pct);
+      pf_enable_from_plusarg();
       random_traffic(ops);
       u_ic.set_phantom(0);
       u_ic.set_error_rates(0, 0);
@@ -1271,6 +1283,7 @@
         "long_reset":           t_long_reset();
         default: begin
           if (feature_test(name)) run_feature_test(name);
+          else if (model_case_test(name)) run_model_case(name);
           else fail($sformatf("unknown test %s", name));
         end
       endcase

@@ -10,8 +10,7 @@
     localparam logic [11:0] RegConfig0 = 12'h040;
     localparam logic [11:0] RegConfig1 = 12'h044;
 
-    localparam logic [31:0] CtrlReset = 32'h0000_7A19;
-    localparam logic [31:0] CtrlCacheEn = 32'h1;
+    localparam logic [31:0] CtrlReset = 32'h0000_7A18;
     localparam logic [31:0] CtrlPfEn = 32'h2;
     localparam logic [31:0] CtrlScrubEn = 32'h4;
     localparam logic [31:0] CtrlEccCorrEn = 32'h8;
@@ -342,7 +341,7 @@
 
       // read-write registers: every writable bit, reserved bits read as zero
       apb_write(c, RegCtrl, 32'hffff_ffff);
-      expect_reg(c, RegCtrl, 32'h0000_ff1f, "CTRL written all ones");
+      expect_reg(c, RegCtrl, 32'h0000_ff1e, "CTRL written all ones");
       apb_write(c, RegCtrl, 32'h0);
       expect_reg(c, RegCtrl, 32'h0, "CTRL written zero");
       apb_write(c, RegCtrl, CtrlReset);
@@ -453,6 +452,41 @@
       cycles(2);
       if (irq[c]) fail("interrupt high with ERR_STATUS clear");
 
+      // BUS_WRITE from a failed NC write: logged with its address, cleared alone by its own bit
+      begin
+        addr_t a;
+        dz_tb_txn f;
+        a = nc_pool[c][0];
+        void'(st(c, DZ_ST_STORE, a));
+        u_ic.inject_b_error(c, a[Cfg.pa_bits-1:0], RespSlvErr);
+        f = st(c, DZ_ST_FENCE, '0);
+        wait_done(f);
+        expect_err(f, DZ_ERR_BUS, "fence after a failed NC write");
+        final_skip[a & ~addr_t'(LineBytes - 1)] = 1;
+        cycles(4);
+        expect_reg(c, RegErrStatus, 32'h1 << ErrBusWrite, "ERR_STATUS after a failed NC write");
+        apb_read(c, RegErrType, v);
+        if (v[31] != 1'b1 || v[2:0] != 3'(ErrBusWrite) || v[6:4] != 3'(SourceStore)) begin
+          fail($sformatf("ERR_TYPE %h after a failed NC write, expected BUS_WRITE from source 1", v));
+        end
+        apb_read(c, RegErrAddrLo, v);
+        if (v != a[31:0]) begin
+          fail($sformatf("ERR_ADDR_LO %h after a failed NC write to %h", v, a));
+        end
+        if (!irq[c]) fail("interrupt not raised by BUS_WRITE with the reset IRQ_EN");
+        for (int b = 0; b < 8; b++) begin
+          if (b == ErrBusWrite) continue;
+          apb_write(c, RegErrStatus, 32'h1 << b);
+          expect_reg(c, RegErrStatus, 32'h1 << ErrBusWrite,
+                     $sformatf("ERR_STATUS after writing one to bit %0d", b));
+        end
+        apb_write(c, RegErrStatus, 32'h1 << ErrBusWrite);
+        expect_reg(c, RegErrStatus, 32'h0, "ERR_STATUS after clearing BUS_WRITE");
+        expect_reg(c, RegErrType, 32'h0, "ERR_TYPE after the BUS_WRITE log was freed");
+        cycles(2);
+        if (irq[c]) fail("interrupt high after BUS_WRITE was cleared");
+      end
+
       // CE_COUNT: any write clears it
       apb_write(c, RegCeCount, 32'h1234);
       expect_reg(c, RegCeCount, 32'h0, "CE_COUNT after a write");
@@ -462,7 +496,7 @@
       final_check();
     endtask
 
-    // CACHE_EN, EVICT_EN and LR_WINDOW as seen at the ACE port
+    // EVICT_EN and LR_WINDOW as seen at the ACE port
     task t_feat_ctrl_effects();
       addr_t x;
       dz_tb_txn t;
@@ -470,36 +504,6 @@
       longint count_before;
       longint earlier_rs;
       int worst;
-
-      // CACHE_EN off: cacheable loads and stores go out as ReadNoSnoop and WriteNoSnoop
-      set_ctrl_bits(0, CtrlCacheEn, 1'b0);
-      x = fresh_line();
-      count_before = ars(0, "ReadNoSnoop");
-      earlier_rs = ars(0, "ReadShared") + ars(0, "ReadUnique");
-      for (int k = 0; k < 3; k++) begin
-        t = ld(0, x + addr_t'(8 * k));
-        wait_done(t);
-      end
-      s = st(0, DZ_ST_STORE, x + 16);
-      fence(0);
-      t = ld(0, x + 16);
-      wait_done(t);
-      if (ars(0, "ReadNoSnoop") - count_before < 4) begin
-        fail($sformatf("CACHE_EN=0: %0d ReadNoSnoop for 4 loads", ars(0, "ReadNoSnoop") - count_before));
-      end
-      if (ars(0, "ReadShared") + ars(0, "ReadUnique") != earlier_rs) begin
-        fail("CACHE_EN=0: a cacheable access still issued a coherent read");
-      end
-      if (mem_word(x + 16, 8) != stored(s)) begin
-        fail($sformatf("CACHE_EN=0: memory holds %h after the store, expected %h",
-                       mem_word(x + 16, 8), stored(s)));
-      end
-      set_ctrl_bits(0, CtrlCacheEn, 1'b1);
-      t = ld(0, x + 16);
-      wait_done(t);
-      if (ars(0, "ReadShared") + ars(0, "ReadUnique") == earlier_rs) begin
-        fail("CACHE_EN=1 again: the load did not fetch the line");
-      end
 
       // EVICT_EN: a flush of a clean line held Unique issues Evict only when enabled
       for (int on = 1; on >= 0; on--) begin
@@ -654,6 +658,7 @@
     // The load gets an error, and the line is fetched again by the next access
     task t_feat_ecc_ue_clean();
       model.allow_ecc_err = 1;
+      silent_poison = 1;
       for (int k = 0; k < 4; k++) begin
         addr_t x;
         addr_t a;
@@ -740,6 +745,7 @@
       dz_tb_txn t;
       int earlier;
       model.allow_ecc_err = 1;
+      silent_poison = 1;
       model.allow_bus_err = 1;
       u_ic.set_mode_random();
 
@@ -769,9 +775,11 @@
         expect_ecc_log(0, 8'h1 << ErrPoison, SourceMaint, x, 1'b1, "CBO_FLUSH of a poisoned line");
         expect_poisoned(x, "load after CBO_FLUSH of a poisoned line");
         // non-invalidating snoops set Error and leave it poisoned
-        for (int k = 0; k < 3; k++) begin
+        for (int k = 0; k < 5; k++) begin
           logic [3:0] snoop;
-          snoop = (k == 0) ? AcSnoopCleanShared : (k == 1) ? AcSnoopReadOnce : AcSnoopCleanInvalid;
+          snoop = (k == 0) ? AcSnoopCleanShared : (k == 1) ? AcSnoopReadOnce :
+                  (k == 2) ? AcSnoopCleanInvalid : (k == 3) ? AcSnoopReadClean :
+                  AcSnoopReadNotSharedDirty;
           earlier = u_ic.phantom_log.size();
           phantom(x, snoop);
           if (!u_ic.phantom_log[earlier].error) begin
@@ -854,6 +862,7 @@
     // The error is latent when the line is chosen as victim; it must stay, poisoned
     task t_feat_ecc_victim();
       model.allow_ecc_err = 1;
+      silent_poison = 1;
       for (int round = 0; round < 2; round++) begin
         addr_t x;
         addr_t a;
@@ -923,6 +932,7 @@
     // ECC: TAG ERRORS
     task t_feat_ecc_tag();
       model.allow_ecc_err = 1;
+      silent_poison = 1;
       // single-bit errors in either copy are corrected and written back
       for (int k = 0; k < 4; k++) begin
         addr_t x;
@@ -1057,6 +1067,7 @@
       dz_tb_txn t;
       log_t l;
       model.allow_ecc_err = 1;
+      silent_poison = 1;
       pass = Cfg.sets * Cfg.ways * 4;
 
       // scrubbing off: a latent error stays
@@ -1208,12 +1219,25 @@
       int    ecc_rsps;
       int    bus_rsps;
       int    gap;
+      int    first_final;
+      int    left_poisoned;
+      int    irq_caches;
+      int    read_reported;
+      int    read_data;
 
       make_pool(16, 4);
       u_ic.set_mode_random();
       model.allow_ecc_err = (bits == 2);
+      silent_poison = (bits == 2);
       model.allow_bus_err = (bits == 2);
       gap = (bits == 1) ? 120 : 400;
+      left_poisoned = 0;
+      read_reported = 0;
+      read_data = 0;
+      ecc_rsps = 0;
+      bus_rsps = 0;
+      ce_total = 0;
+      reported_count = 0;
       traffic_done = 0;
       foreach (events[k]) events[k] = 0;
       foreach (irq_seen[c]) irq_seen[c] = 0;
@@ -1329,9 +1353,19 @@
           end
         end
         reported_count += hit;
+        read_reported += hit && data_flips[k].reads != 0;
+        read_data += data_flips[k].reads != 0;
       end
 
+      first_final = model.error_rsps.size();
       final_check_skip_reported(bits == 2);
+      // lines left poisoned answer the final flush with an ECC error
+      for (int k = first_final; k < model.error_rsps.size(); k++) begin
+        if (!model.error_rsps[k].is_ld && model.error_rsps[k].st_op == DZ_ST_CBO_FLUSH &&
+            model.error_rsps[k].rsp_err == DZ_ERR_ECC) begin
+          left_poisoned++;
+        end
+      end
       // flushes in the final check may find poisoned lines too
       for (int c = 0; c < active; c++) begin
         log_t l;
@@ -1361,21 +1395,30 @@
         $display("REQUIREMENT every single-bit error corrected with no data difference: %s",
                  (errors == 0) ? "met" : "MISSED");
       end else begin
+        irq_caches = 0;
+        for (int c = 0; c < active; c++) begin
+          irq_caches += irq_seen[c];
+        end
         $display("ECC DOUBLE injected %0d (data %0d, tag %0d, one copy): read in error %0d, data flips reported in their set %0d, rewritten before a read %0d, never read %0d",
                  data_flips.size() + tag_flips.size(), data_flips.size(), tag_flips.size(),
                  read_count, reported_count, overwritten_count, untouched_count);
-        $display("ECC DOUBLE reports: UE_DATA %0d UE_TAG %0d POISON %0d CE_TAG %0d OVERFLOW %0d, error responses ECC %0d BUS %0d, lines reported %0d, test errors %0d",
+        $display("ECC DOUBLE reported through the log: UE_DATA %0d UE_TAG %0d POISON %0d CE_TAG %0d OVERFLOW %0d, interrupt raised in %0d of %0d caches",
                  events[ErrUeData], events[ErrUeTag], events[ErrPoison], events[ErrCeTag],
-                 events[ErrOverflow], ecc_rsps, bus_rsps, ecc_reported.size(), errors);
+                 events[ErrOverflow], irq_caches, active);
+        $display("ECC DOUBLE answered with an error: ECC %0d, BUS %0d; lines left poisoned at the end %0d; lines reported %0d; returned as good data %0d (scoreboard and final image)",
+                 ecc_rsps, bus_rsps, left_poisoned, ecc_reported.size(), errors);
         if (read_count != 0 && events[ErrUeData] + events[ErrPoison] + ecc_rsps == 0) begin
           fail("double-bit errors were read but none was reported");
         end
-        if (events[ErrUeData] + events[ErrPoison] != 0 && !(irq_seen[0] || irq_seen[1] ||
-            irq_seen[2] || irq_seen[3])) begin
+        if (events[ErrUeData] + events[ErrUeTag] + events[ErrPoison] != 0 && irq_caches == 0) begin
           fail("uncorrectable errors were logged but the interrupt never rose");
         end
-        $display("REQUIREMENT every double-bit error reported, none returned as good: %s",
-                 (errors == 0) ? "met for every error a hit read" : "MISSED");
+        // The backdoor cannot tell which flips a hit consumed (a flip in a way with no line is
+        // read by the load pipe and rightly ignored), so the verdict rests on no error returned
+        // as good data, and the read flips with a report in their set are printed, not judged
+        $display("REQUIREMENT every double-bit error reported, none returned as good: %s (%0d returned as good; %0d of %0d data flips read in error had a report in their set)",
+                 (errors == 0) ? "none returned as good" : "MISSED", errors, read_reported,
+                 read_data);
       end
     endtask
 
@@ -1484,6 +1527,7 @@
       bit ok;
       int busy;
       model.allow_ecc_err = 1;
+      silent_poison = 1;
       x = fresh_line();
       make_poisoned(x, ok);
       if (ok) begin

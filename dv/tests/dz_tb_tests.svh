@@ -462,6 +462,7 @@
 
     `include "dz_tb_directed.svh"
     `include "dz_tb_feature.svh"
+    `include "dz_tb_model_cases.svh"
 
   endclass
 

@@ -27,8 +27,6 @@ Failing tests
      - the L1 prefetcher is not connected, so PF_EN has no effect and nothing is prefetched
    * - ``feat_regs``
      - a CBO_FLUSH of a clean line held Unique issues no Evict with EVICT_EN set. The rest of the test (reset values, writable bits, PSLVERR, the log and its write-one-to-clear bits, IRQ_EN, LR_WINDOW) passes
-   * - ``feat_ord_nc_busy``
-     - with the bypass busy with earlier loads of one ordering ID, an NC or device store to another line of that ID raises AW before the older load's AR and R
    * - ``l2tb_snoop_idle_b1``
      - a snoop to a line that is dirty in the L2 and in no L1 (after a PutDirty) is answered 9 cycles after AC against 8, for every snoop type. Lines held clean by the L2 alone, or by an L1, are answered within 8
    * - ``l2tb_snoop_busy_b1``
@@ -48,7 +46,7 @@ In the last full ``make test``, builds 0, 2, 4 and 7 each hit 49 of the 66 cover
 - ``snoop_MakeInvalid_on_poisoned``: a poisoned line answers MakeInvalid with WasUnique alone, as a line held Unique does, so the CR never singles out the poisoned state. ``feat_ecc_poison`` sends the snoop and checks that the line is discarded. The other seven ``snoop_<type>_on_poisoned`` points are hit by ``feat_ecc_poison`` since the checker and monitor model poisoned lines (a run at build 0 only, not a full ``make test``).
 - ``snoop_vs_read_before_rack``: our interconnect never snoops a line between the first R beat and the RACK of a read of it, as the specification requires of it. The cache's behaviour in that case is not tested.
 - ``snoop_ReadOnce_on_UC``, ``snoop_ReadClean_on_UC``, ``snoop_ReadNotSharedDirty_on_UC``, ``snoop_ReadShared_on_UC``, ``snoop_MakeInvalid_on_UC``, ``snoop_MakeInvalid_on_SC`` and ``snoop_CleanInvalid_on_SC``: these snoops get the same CR from UC as from UD, or from SC as from I, and the monitor never knows that a line is UC rather than UD (a store may have dirtied it) or SC rather than I (clean lines are dropped silently), so a CR never singles out these states. ``top_snoop_matrix`` sets up each state and checks each answer directly.
-- ``snoop_vs_eviction_before_awvalid``: hit at builds 0, 4 and 7 earlier in the session, missed since an eviction entry holds AWVALID until every snoop of its line has had its CR taken. That change is the likely cause, because the monitor then sees the snoop's CR before any AW of the line, but this has not been analysed. The eviction buffer's unit tests snoop entries before AWVALID directly.
+- ``snoop_vs_eviction_before_awvalid``: the point counts a CR that matches only the line as it was before a write of the line whose AW handshake came after the AC. The specification (Snoops) now forbids that order, because a WriteBack, WriteClean or Evict of a line is not issued on AW while a snoop of that line waits for its CR handshake, so a snoop answered from an eviction entry always has its CR at the port before the entry's AW. The point cannot be hit as defined. A definition that the ports can reach (a snoop whose AC comes after the AR that evicted its line and before the line's AW, answered as held) needs the monitor to track which lines fill a set, and is not written. The eviction buffer's unit tests snoop entries before AWVALID directly.
 
 Build 6 does not build, so none of its points is hit.
 

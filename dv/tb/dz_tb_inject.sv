@@ -51,7 +51,7 @@ package dz_tb_inject_pkg;
   dz_tb_ram   rams[$];
   dz_tb_flip  flips[$];
 
-  // Called from every bound RAM, so kept out of line to keep the C++ small at large builds
+  // Kept out of line, because every bound RAM calls them and inlined copies swell the C++
   // Index after the bracket that follows key in path, or -1
   function automatic int index_after(string path, string key);
     /* verilator no_inline_task */
@@ -86,7 +86,6 @@ package dz_tb_inject_pkg;
   endfunction
 
   function automatic dz_tb_ram register(string path, int depth, int width);
-    /* verilator no_inline_task */
     dz_tb_ram r;
     r = new();
     r.id = rams.size();

@@ -1777,11 +1777,11 @@
         end
         l = ld(0, line + 32);
         sa = other + 8;
-        if (k < 6) begin
-          s = st(0, DZ_ST_STORE, sa, 3, '0, 2);
-        end else begin
-          s = st(0, DZ_ST_STORE, sa, 3, '0, 6);
+        // the store is taken after the load's handshake, so the load is the older one
+        while (!l.issued) begin
+          @(posedge clk);
         end
+        s = st(0, DZ_ST_STORE, sa, 3, '0, (k < 6) ? 0 : 4);
         wait_done(l);
         foreach (busy[j]) wait_done(busy[j]);
         fence(0);

@@ -60,6 +60,8 @@ L2 top-level testbench
 - Each agent keeps its own line states and data. It performs random loads and stores on its copy, sends GetShared, GetUnique, Upgrade, Zero, Clean, Flush, Inval, UcRead and UcWrite, evicts with PutClean or PutDirty, acknowledges every data, Upgrade and Zero grant after zero to three cycles, and answers probes after a set or random delay. A Put already queued for the probed line leaves ahead of the answer on the release channel.
 - Loads go through the scoreboard like core loads. Every store makes a new version of its line, and every line the L2 hands over is checked against those versions: grant data must be the latest version, snoop data must be a version current between the AC handshake and the last CD beat, and memory after a CBO or a cleaning snoop round must hold a version at least as new as the request.
 - At every grant and store no other L1 of any L2 may hold the line against the single-writer rule.
+- Uncached requests run several at a time per agent, LR and SC among them. Each address keeps one ordering ID, so the scoreboard sees program order for it. On ACE a read and a write with one NC or device ID must never be outstanding together.
+- An error-injection backdoor (the same bound RAM models as the L1 feature tests) flips bits in the L2's data and tag RAMs. A line is found in its way by its data. The ECC tests drive APB to read the error log, CE_COUNT and the interrupt, to run the scrubber and to start whole-cache flushes.
 - At the end every line is taken out by a CleanInvalid round, no L1 may hold anything, and memory is compared with the model and with the latest versions.
 
 Inclusion is judged from the ports. For every L2 the testbench tracks from its ACE traffic whether it may hold each line, and Shared or Unique. The run fails when
@@ -67,11 +69,12 @@ Inclusion is judged from the ports. For every L2 the testbench tracks from its A
 - an L1 is granted a line that its L2 cannot hold on ACE, or granted it Unique while the L2 holds it Shared,
 - an L2 raises AW for a WriteBack or Evict of a line that one of its L1s still holds or is receiving,
 - an L2 answers an invalidating snoop (ReadUnique, CleanInvalid, MakeInvalid, or any snoop answered as not held) while one of its L1s holds the line or is receiving grant beats for it,
-- an L2 answers a ReadShared, ReadClean or ReadNotSharedDirty with IsShared and one of its L1s still holds the line Unique when the last CD beat has been sent.
+- an L2 answers a ReadShared, ReadClean or ReadNotSharedDirty with IsShared and one of its L1s still holds the line Unique when the last CD beat has been sent,
+- in any cycle, an L1 holds a line that its L2 cannot hold, or holds it Unique while the L2 holds it Shared and no downgrading snoop of the line is waiting for its CD data.
 
 A clean line can leave an L2 without an ACE transaction, so the tracked L2 state is an upper bound. An L1 that keeps a line which its L2 dropped silently is therefore not seen until the next snoop, writeback or grant of that line.
 
-The tests are the random mix at builds 1, 3 and 5 with several seeds, with and without CBOs and uncached accesses, one seed per build with a reset in mid-traffic after which a request waits at every inner port for the first ready cycle, and the directed tests of the design-review cases R5, R7, R10, S2, S5 and S6, of CBOs and of uncached accesses.
+The tests are the random mix at builds 1, 3 and 5 with several seeds, with and without CBOs and uncached accesses, one seed per build with a reset in mid-traffic after which a request waits at every inner port for the first ready cycle, and the directed tests of the design-review cases R5, R7, R10, S2, S5 and S6, of CBOs and of uncached accesses. The ECC tests inject single-bit errors under random traffic (every one must be corrected with no data difference), double-bit errors in clean and dirty lines (a clean line is fetched again, a dirty one is poisoned, and each is logged as UE_DATA), latent errors for the scrubber, and a set whose every way is poisoned. The flush test runs APB whole-cache flushes under random traffic and then checks memory after a clean flush and refetches after an invalidating one.
 
 Feature tests
 =============
@@ -276,6 +279,6 @@ The results as measured are in the README. Each test prints its figure against t
 What is not verified yet
 ========================
 
-- The L2 testbench drives no APB traffic, no DVM messages and no LR or SC on the uncached path, and cannot inject array errors. Poison reaches the L2 only through the L1 agents' probe answers and PutDirty.
+- The L2 testbench drives no DVM messages. APB is driven only by the ECC and flush tests, and the random tests inject no array errors.
 - The random ECC tests cannot tell which injected flips a hit consumed (see Feature tests). The log is polled every 40 cycles, so events that arrive together count once, with OVERFLOW. CE_COUNT saturation at 0xFFFF and PREADY low in the first cycle after reset are not tested.
 - Coverage, formal and mutation results are in ``formal.rst`` and ``mutants.rst`` where they exist. Line and branch coverage has not been measured.

@@ -295,10 +295,13 @@
     // check at the CR fails if the L1 keeps the line.
     task t_s2_grant_after_probe();
       int granted_first;
+      int between;
+      snoop_obs_t s;
       u_ic.set_mode_fast();
       quiet_agents(FastAnswer);
       for (int a = 0; a < int'(Agents); a++) agent_ack_delay_max[a] = 3;
       granted_first = 0;
+      between = 0;
       for (int offset = 0; offset < 16; offset++) begin
         addr_t line;
         l2tb_job j;
@@ -310,10 +313,14 @@
         cycles(offset);
         phantom(line, (offset % 3 == 2) ? AcSnoopCleanInvalid : AcSnoopReadUnique);
         wait_job(j);
-        if (j.gnt_cycle < longint'(cycle)) granted_first++;
         wait_all_idle();
+        if (last_snoop(0, line, s) && j.gnt_cycle < s.cr_cycle) begin
+          granted_first++;
+          if (j.gnt_cycle > s.ac_cycle) between++;
+        end
       end
-      $display("S2: %0d of 16 grants left before the snoop's CR", granted_first);
+      $display("S2: %0d of 16 grants left before the snoop's CR, %0d of them after its AC",
+               granted_first, between);
       final_check();
     endtask
 
@@ -368,34 +375,91 @@
 
     // S6: POISON FROM AN L1 REACHES THE CR
     // L1 0's dirty data is uncorrectable. A snoop that takes it must carry Error in the CR, so
-    // the CR cannot leave before the probe answer with its poison flag has been checked.
+    // the CR cannot leave before the probe answer with its poison flag has been checked. The CR
+    // is the snoop table's poisoned row, except that a ReadShared is answered as a ReadClean
+    // because L1 0 keeps a Shared copy, and the L2 keeps the line poisoned wherever that row
+    // keeps it.
     task t_s6_poison();
       logic [3:0] kinds[3] = '{AcSnoopReadUnique, AcSnoopReadShared, AcSnoopCleanInvalid};
       u_ic.set_mode_fast();
       quiet_agents(FastAnswer);
       foreach (kinds[s]) begin
         addr_t line;
-        int earlier;
+        logic [4:0] expect_cr;
+        logic [4:0] cr;
+        bit was_unique;
+        bit kept;
         line = next_line();
         setup(0, line, SET_L1_DIRTY);
+        was_unique = l2_state(0, line) == L1_U;
+        case (kinds[s])
+          AcSnoopReadUnique: begin
+            expect_cr = 5'b00111;
+            kept = 1'b0;
+          end
+          AcSnoopReadShared: begin
+            expect_cr = 5'b01011;
+            kept = 1'b1;
+          end
+          default: begin
+            expect_cr = 5'b00010;
+            kept = 1'b1;
+          end
+        endcase
+        expect_cr[CrWasUnique] = was_unique;
         agent_poison[0] = 1'b1;
-        earlier = u_ic.phantom_log.size();
         phantom(line, kinds[s]);
         agent_poison[0] = 1'b0;
         wait_all_idle();
-        if (u_ic.phantom_log.size() > earlier && !u_ic.phantom_log[$].error) begin
-          fail($sformatf("S6: snoop %b took poisoned L1 data without Error in the CR", kinds[s]));
+        cr = last_cr(0, line);
+        $display("S6: snoop %b to a line dirty in L1 0 with poison: CR %b, expected %b", kinds[s],
+                 cr, expect_cr);
+        if (cr != expect_cr) begin
+          fail($sformatf("S6: snoop %b took poisoned L1 data with CR %b, expected %b", kinds[s],
+                         cr, expect_cr));
+        end
+        if (kinds[s] == AcSnoopReadShared && state_of(0, line) != L1_S) begin
+          fail($sformatf("S6: L1 0 holds line %h %s after a ReadShared, expected Shared", line,
+                         state_of(0, line).name()));
         end
 
-        // A later request of the line gets an error, never the data as good
-        if (kinds[s] != AcSnoopReadUnique) begin
+        // A later request of a kept line gets an error, never the data as good; a line taken
+        // away is fetched again from memory, which the poisoned data never reached
+        begin
           l2tb_job j;
           j = get(1, DZ_ACQ_GET_SHARED, line);
-          j.err_ok = 1'b1;
+          j.err_ok = kept;
           wait_job(j);
-          if (j.err != DZ_ERR_ECC) fail($sformatf("S6: line %h granted with %s after poison", line,
-                                                 j.err.name()));
+          if (kept && j.err != DZ_ERR_ECC) begin
+            fail($sformatf("S6: line %h granted with %s after poison", line, j.err.name()));
+          end
           if (state_of(1, line) != L1_I) do_job(1, J_PUT, line);
+        end
+        if (state_of(0, line) != L1_I) do_job(0, J_PUT, line);
+        wait_all_idle();
+      end
+
+      // An uncorrectable word in the L2's own dirty copy: the CR waits for the ECC check and
+      // carries Error with the data
+      begin
+        addr_t line;
+        int way;
+        flip_t f;
+        logic [4:0] cr;
+        map_rams();
+        line = next_line();
+        l2_only(line, 1'b1, way);
+        if (way >= 0) begin
+          inject_data(0, line + addr_t'(8 * $urandom_range(LineBytes / 8 - 1)), way, 2, f);
+          poisoned_line[line] = 1'b1;
+          phantom(line, AcSnoopReadShared);
+          wait_all_idle();
+          cr = last_cr(0, line);
+          $display("S6: ReadShared of a dirty L2 line with an uncorrectable word: CR %b", cr);
+          if (!cr[CrError] || !cr[CrDataTransfer]) begin
+            fail($sformatf("S6: ReadShared of a dirty L2 line with an uncorrectable word answered %b",
+                           cr));
+          end
         end
       end
 
@@ -448,6 +512,9 @@
     endtask
 
     // UNCACHED ACCESSES FROM THE L1S
+    // NC and device loads and stores, and LR/SC pairs, several in flight per L1. Each address
+    // keeps one ordering ID, so the scoreboard sees every value in program order, and the ACE
+    // observer checks that a read and a write of one ID never overlap.
     task t_uncached();
       u_ic.set_mode_random();
       quiet_agents(1);
@@ -455,13 +522,27 @@
         for (int a = 0; a < int'(Agents); a++) begin
           addr_t nc;
           int size;
-          size = $urandom_range(3);
-          nc = nc_pool[a][$urandom_range(1)] +
-               addr_t'(($urandom_range(LineBytes - 1) >> size) << size);
-          void'(job(a, $urandom_range(1) ? J_UC_LOAD : J_UC_STORE, nc, size));
+          if ($urandom_range(4) == 0) begin
+            l2tb_job lr;
+            l2tb_job sc;
+            size = $urandom_range(3, 2);
+            nc = nc_pool[a][$urandom_range(1)] +
+                 addr_t'(($urandom_range(LineBytes - 1) >> size) << size);
+            lr = job(a, J_UC_LOAD, nc, size);
+            lr.lock = 1'b1;
+            sc = job(a, J_UC_STORE, nc, size);
+            sc.lock = 1'b1;
+          end else begin
+            size = $urandom_range(3);
+            nc = nc_pool[a][$urandom_range(1)] +
+                 addr_t'(($urandom_range(LineBytes - 1) >> size) << size);
+            void'(job(a, $urandom_range(1) ? J_UC_LOAD : J_UC_STORE, nc, size));
+          end
         end
         if (k % 8 == 7) wait_all_idle();
       end
       wait_all_idle();
+      $display("uncached: %0d reads and writes checked for order per ID", nc_order_checks);
+      if (nc_order_checks == 0) fail("no uncached access reached ACE");
       final_check();
     endtask

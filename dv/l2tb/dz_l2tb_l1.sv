@@ -63,7 +63,6 @@ module dz_l2tb_l1 #(
   int         put_open[addr_t];
   l2tb_job    window[$];
   bit         tag_used[Tags];
-  bit         uc_open;
   bit         rel_in_msg;
 
   // HELPERS
@@ -297,9 +296,8 @@ module dz_l2tb_l1 #(
       end
       J_UC_LOAD, J_UC_STORE: begin
         if (j.acq_sent) return j.done;
-        if (!uc_open && want == null && can_acquire()) begin
+        if (want == null && can_acquire()) begin
           want = make_acquire(j.kind == J_UC_LOAD ? DZ_ACQ_UC_READ : DZ_ACQ_UC_WRITE, j);
-          uc_open = 1'b1;
         end
       end
       J_GET: begin
@@ -410,7 +408,7 @@ module dz_l2tb_l1 #(
       end
       DZ_ACQ_UC_READ: begin
         if (gop != DZ_GNT_UDATA) fail($sformatf("%s: expected uncached data", what));
-        uc_open = 1'b0;
+        if (exokay && !j.lock) fail($sformatf("%s: EXOKAY without lock", what));
         j.t.rsp_err = err;
         for (int i = 0; i < (1 << j.size); i++) begin
           addr_t a;
@@ -421,7 +419,12 @@ module dz_l2tb_l1 #(
       end
       default: begin  // UcWrite
         if (gop != DZ_GNT_ACK) fail($sformatf("%s: expected an acknowledge", what));
-        uc_open = 1'b0;
+        if (exokay && !j.lock) fail($sformatf("%s: EXOKAY without lock", what));
+        if (j.lock) begin
+          j.t.rsp_err  = err;
+          j.t.rsp_data = exokay ? '0 : 1;
+          model.on_response(j.t);
+        end
       end
     endcase
     tag_used[r.tag] = 1'b0;
@@ -446,9 +449,10 @@ module dz_l2tb_l1 #(
       next.acq.size  = 3'(j.size);
       next.acq.mem   = j.mem;
       next.acq.order = j.order;
+      next.acq.lock  = j.lock;
       t = new_txn(j, r.op == DZ_ACQ_UC_READ);
       if (r.op == DZ_ACQ_UC_WRITE) begin
-        t.st_op = DZ_ST_STORE;
+        t.st_op = j.lock ? DZ_ST_SC : DZ_ST_STORE;
         model.fill_store_data(t);
         for (int i = 0; i < (1 << j.size); i++) begin
           addr_t a;
@@ -456,7 +460,7 @@ module dz_l2tb_l1 #(
           next.acq.data[(a % WordBytes)*8+:8] = t.data[(a % ModelBytes)*8+:8];
         end
       end else begin
-        t.ld_op = DZ_LD_LOAD;
+        t.ld_op = j.lock ? DZ_LD_LR : DZ_LD_LOAD;
       end
     end
   endfunction
@@ -497,7 +501,6 @@ module dz_l2tb_l1 #(
       end
       window.delete();
       for (int i = 0; i < Tags; i++) tag_used[i] = 1'b0;
-      uc_open = 1'b0;
       rel_in_msg = 1'b0;
       held[Agent].delete();
       receiving[Agent].delete();
@@ -607,7 +610,7 @@ module dz_l2tb_l1 #(
         blocked = 1'b0;
         for (int k = 0; k < i; k++) begin
           if (window[k].kind inside {J_UC_LOAD, J_UC_STORE}) begin
-            blocked |= window[i].kind inside {J_UC_LOAD, J_UC_STORE};
+            blocked |= window[i].kind inside {J_UC_LOAD, J_UC_STORE} && !window[k].acq_sent;
           end else if (!(window[i].kind inside {J_UC_LOAD, J_UC_STORE})) begin
             blocked |= line_of(window[k].addr) == line_of(window[i].addr);
           end

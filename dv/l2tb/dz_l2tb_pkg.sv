@@ -179,6 +179,26 @@ package dz_l2tb_pkg;
     end
   endfunction
 
+  // Every cycle: a line held by an L1 is one its L2 may hold, and a Unique L1 copy needs the L2
+  // Unique, except while a downgrading snoop of the line waits for its data after the CR
+  function automatic void check_inclusion_now(int unsigned l2);
+    for (int unsigned p = 0; p < ports_per_l2; p++) begin
+      int unsigned a;
+      a = l2 * ports_per_l2 + p;
+      foreach (held[a][line]) begin
+        l1_state_e l2s;
+        l2s = l2_state(l2, line);
+        if (l2s == L1_I) begin
+          fail($sformatf("inclusion: L1 %0d holds line %h %s, which L2 %0d does not hold on ACE",
+                         a, line, held[a][line].state.name(), l2));
+        end else if (held[a][line].state == L1_U && l2s != L1_U && !cd_due_on(l2, line)) begin
+          fail($sformatf("inclusion: L1 %0d holds line %h Unique while L2 %0d holds it Shared", a,
+                         line, l2));
+        end
+      end
+    end
+  endfunction
+
   // A grant needs the line in the L2, Unique for a Unique grant
   function automatic void check_grant_inclusion(int unsigned agent, addr_t line, bit is_unique);
     l1_state_e l2s;
@@ -198,6 +218,7 @@ package dz_l2tb_pkg;
     addr_t      line;
     logic [3:0] snoop;
     longint     ac_cycle;
+    longint     cr_cycle;
     logic [4:0] cr;
   } snoop_obs_t;
 
@@ -215,22 +236,66 @@ package dz_l2tb_pkg;
   } obs_read_t;
 
   obs_read_t  obs_reads[MaxL2s][int][$];  // by ARID, in AR order
+  int         obs_fetches[MaxL2s][addr_t];  // coherent reads of a line with data, for refetch checks
+  addr_t      obs_rack_due[MaxL2s][$];     // lines of finished reads, in RACK order
   snoop_obs_t obs_ac[MaxL2s][$];
   snoop_obs_t obs_cd_due[MaxL2s][$];
+  snoop_obs_t obs_answered[MaxL2s][$];   // every CR, in order, for directed checks
   bus_t       obs_cd_beats[MaxL2s][$];
   longint     snoop_data_checks;
 
   function automatic void obs_clear(int unsigned k);
     obs_reads[k].delete();
+    obs_rack_due[k].delete();
+    nc_reads_open[k].delete();
+    nc_writes_open[k].delete();
     obs_ac[k].delete();
     obs_cd_due[k].delete();
     obs_cd_beats[k].delete();
+    obs_answered[k].delete();
     l2_held[k].delete();
+  endfunction
+
+  // UNCACHED ORDER PER ID
+  // NC and device accesses carry the top ID bit, and a read and a write with one ID never
+  // overlap: each waits for the other's response
+  int unsigned ace_id_bits = 6;
+  int          nc_reads_open[MaxL2s][int];
+  int          nc_writes_open[MaxL2s][int];
+  longint      nc_order_checks;
+
+  function automatic bit nc_id(int id);
+    return id[ace_id_bits-1] && id != (1 << ace_id_bits) - 1;
+  endfunction
+
+  function automatic void nc_open(int unsigned l2, int id, bit write);
+    int other;
+    if (!nc_id(id)) return;
+    nc_order_checks++;
+    other = write ? (nc_reads_open[l2].exists(id) ? nc_reads_open[l2][id] : 0) :
+                    (nc_writes_open[l2].exists(id) ? nc_writes_open[l2][id] : 0);
+    if (other != 0) begin
+      fail($sformatf("L2 %0d: uncached %s with ID %0h issued while %0d %s of that ID are open", l2,
+                     write ? "write" : "read", id, other, write ? "reads" : "writes"));
+    end
+    if (write) nc_writes_open[l2][id] = nc_writes_open[l2].exists(id) ? nc_writes_open[l2][id] + 1 : 1;
+    else nc_reads_open[l2][id] = nc_reads_open[l2].exists(id) ? nc_reads_open[l2][id] + 1 : 1;
+  endfunction
+
+  function automatic void nc_close(int unsigned l2, int id, bit write);
+    if (!nc_id(id)) return;
+    if (write && nc_writes_open[l2].exists(id) && nc_writes_open[l2][id] > 0) nc_writes_open[l2][id]--;
+    if (!write && nc_reads_open[l2].exists(id) && nc_reads_open[l2][id] > 0) nc_reads_open[l2][id]--;
+  endfunction
+
+  function automatic void obs_b(int unsigned l2, int id);
+    nc_close(l2, id, 1'b1);
   endfunction
 
   function automatic void obs_ar(int unsigned l2, int id, addr_t addr, logic [3:0] snoop,
                                  logic [1:0] domain);
     obs_read_t rd;
+    nc_open(l2, id, 1'b0);
     rd.kind = OBS_NONE;
     rd.line = line_of(addr);
     if (domain == AxDomainInner || domain == AxDomainOuter) begin
@@ -243,12 +308,21 @@ package dz_l2tb_pkg;
       endcase
     end
     obs_reads[l2][id].push_back(rd);
+    if (rd.kind inside {OBS_READ_SHARED, OBS_READ_UNIQUE}) begin
+      obs_fetches[l2][rd.line] = obs_fetches[l2].exists(rd.line) ? obs_fetches[l2][rd.line] + 1 : 1;
+    end
+  endfunction
+
+  function automatic int fetches(int unsigned l2, addr_t line);
+    return obs_fetches[l2].exists(line) ? obs_fetches[l2][line] : 0;
   endfunction
 
   function automatic void obs_r_last(int unsigned l2, int id, logic [3:0] resp);
     obs_read_t rd;
+    nc_close(l2, id, 1'b0);
     if (!obs_reads[l2].exists(id) || obs_reads[l2][id].size() == 0) return;
     rd = obs_reads[l2][id].pop_front();
+    obs_rack_due[l2].push_back(rd.line);
     if (resp[1] && !resp[RrespPassDirty]) begin
       if (rd.kind == OBS_CLEAN_INVALID) l2_set(l2, rd.line, L1_I);
       return;
@@ -261,10 +335,16 @@ package dz_l2tb_pkg;
     endcase
   endfunction
 
+  function automatic void obs_rack(int unsigned l2);
+    if (obs_rack_due[l2].size() == 0) return;
+    note($sformatf("L2 %0d: RACK of line %h", l2, obs_rack_due[l2].pop_front()));
+  endfunction
+
   // WriteBack and Evict leave the L2 only after every L1 copy is gone
-  function automatic void obs_aw(int unsigned l2, addr_t addr, logic [2:0] snoop,
+  function automatic void obs_aw(int unsigned l2, int id, addr_t addr, logic [2:0] snoop,
                                  logic [1:0] domain);
     addr_t line;
+    nc_open(l2, id, 1'b1);
     if (!(domain == AxDomainInner || domain == AxDomainOuter)) return;
     line = line_of(addr);
     if (snoop == AwSnoopWriteBack || snoop == AwSnoopEvict) begin
@@ -273,11 +353,17 @@ package dz_l2tb_pkg;
     end
   endfunction
 
+  function automatic bit cd_due_on(int unsigned l2, addr_t line);
+    foreach (obs_cd_due[l2][i]) if (obs_cd_due[l2][i].line == line) return 1'b1;
+    return 1'b0;
+  endfunction
+
   function automatic void obs_ac_hs(int unsigned l2, addr_t addr, logic [3:0] snoop);
     snoop_obs_t s;
     s.line     = line_of(addr);
     s.snoop    = snoop;
     s.ac_cycle = longint'(cycle);
+    s.cr_cycle = 0;
     s.cr       = '0;
     obs_ac[l2].push_back(s);
   endfunction
@@ -311,6 +397,9 @@ package dz_l2tb_pkg;
     if (obs_ac[l2].size() == 0) return;
     s = obs_ac[l2].pop_front();
     s.cr = cr;
+    s.cr_cycle = longint'(cycle);
+    obs_answered[l2].push_back(s);
+    if (obs_answered[l2].size() > 64) void'(obs_answered[l2].pop_front());
     if (s.snoop[3:1] == 3'b111) return;
 
     // State the L2 keeps, from the snoop table
@@ -332,6 +421,25 @@ package dz_l2tb_pkg;
     if (cr[CrDataTransfer]) obs_cd_due[l2].push_back(s);
     else snoop_finished(l2, s);
     obs_match_cd(l2);
+  endfunction
+
+  // CR of the last snoop of a line at one L2, or all ones when none was seen
+  function automatic logic [4:0] last_cr(int unsigned l2, addr_t line);
+    for (int i = obs_answered[l2].size() - 1; i >= 0; i--) begin
+      if (obs_answered[l2][i].line == line) return obs_answered[l2][i].cr;
+    end
+    return '1;
+  endfunction
+
+  // The last snoop of a line at one L2, if any
+  function automatic bit last_snoop(int unsigned l2, addr_t line, output snoop_obs_t s);
+    for (int i = obs_answered[l2].size() - 1; i >= 0; i--) begin
+      if (obs_answered[l2][i].line == line) begin
+        s = obs_answered[l2][i];
+        return 1'b1;
+      end
+    end
+    return 1'b0;
   endfunction
 
   function automatic void obs_cd_beat(int unsigned l2, bus_t data);
@@ -384,6 +492,7 @@ package dz_l2tb_pkg;
     dz_mem_e    mem;
     int         order;
     dz_acq_op_e get_op;      // acquire of a J_GET
+    bit         lock;        // exclusive uncached access (LR or SC)
     bit         acq_sent;
     bit         done;
     bit         dropped;

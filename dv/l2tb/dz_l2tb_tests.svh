@@ -11,9 +11,9 @@
   localparam int unsigned FastAnswer = (InnerBeats >= ProbeAnswer) ? 0 : ProbeAnswer - InnerBeats;
 
   localparam addr_t PoolBase = 64'h0010_0000;
-  localparam addr_t NcBase = 64'h0080_0000;
-  localparam addr_t DevBase = 64'h0090_0000;
-  localparam addr_t FarBase = 64'h0040_0000;
+  localparam addr_t NcBase = 64'h0800_0000;
+  localparam addr_t DevBase = 64'h0900_0000;
+  localparam addr_t FarBase = 64'h0400_0000;
 
   localparam logic [3:0] SnoopKinds[8] = '{
     AcSnoopReadOnce, AcSnoopReadShared, AcSnoopReadClean, AcSnoopReadNotSharedDirty,
@@ -392,6 +392,7 @@
     endtask
 
     `include "dz_l2tb_directed.svh"
+    `include "dz_l2tb_ecc.svh"
 
     task run_test(string name);
       case (name)
@@ -407,6 +408,11 @@
         "s6":         t_s6_poison();
         "cbo":        t_cbo();
         "uncached":   t_uncached();
+        "ecc_single": t_ecc_single();
+        "ecc_double": t_ecc_double();
+        "ecc_scrub":  t_ecc_scrub();
+        "ecc_set":    t_ecc_set_poisoned();
+        "flush":      t_flush();
         default: begin
           fail($sformatf("unknown test %s", name));
         end
@@ -506,6 +512,7 @@
     line_bytes   = LineBytes;
     ace_beats    = dz_beats(Cfg);
     ace_bus_bits = Cfg.ace_data_bits;
+    ace_id_bits  = Cfg.ace_id_bits;
     num_l2s      = NumL2s;
     ports_per_l2 = Ports;
     model = new(8, LineBytes);

@@ -1,5 +1,6 @@
 // L2 top-level testbench: L2 caches with behavioral L1s on their inner ports, on the behavioral ACE interconnect.
 `include "dz_typedef.svh"
+`include "dz_tb_inject.sv"
 
 module dz_l2tb_top #(
   parameter int unsigned Build = 1,
@@ -140,20 +141,23 @@ module dz_l2tb_top #(
       if (!live_s) begin
         obs_clear(k);
       end else if (observe) begin
+        if (rsp_s.b_valid && req_s.b_ready) obs_b(k, int'(rsp_s.b.id));
         if (req_s.ar_valid && rsp_s.ar_ready) begin
           obs_ar(k, int'(req_s.ar.id), addr_t'(req_s.ar.addr), req_s.ar.snoop, req_s.ar.domain);
         end
         if (rsp_s.r_valid && req_s.r_ready && rsp_s.r.last) begin
           obs_r_last(k, int'(rsp_s.r.id), rsp_s.r.resp);
         end
+        if (req_s.rack) obs_rack(k);
         if (req_s.aw_valid && rsp_s.aw_ready) begin
-          obs_aw(k, addr_t'(req_s.aw.addr), req_s.aw.snoop, req_s.aw.domain);
+          obs_aw(k, int'(req_s.aw.id), addr_t'(req_s.aw.addr), req_s.aw.snoop, req_s.aw.domain);
         end
         if (rsp_s.ac_valid && req_s.ac_ready) begin
           obs_ac_hs(k, addr_t'(rsp_s.ac.addr), rsp_s.ac.snoop);
         end
         if (req_s.cr_valid && rsp_s.cr_ready) obs_cr_hs(k, req_s.cr.resp);
         if (req_s.cd_valid && rsp_s.cd_ready) obs_cd_beat(k, bus_t'(req_s.cd.data));
+        check_inclusion_now(k);
       end
     end
   end

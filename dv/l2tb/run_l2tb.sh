@@ -25,14 +25,14 @@ cd "$root"
 args=(--binary --timing --assert -j "${DZ_VERILATOR_JOBS:-2}"
   --x-assign unique --x-initial unique
   -Wno-fatal -Wno-lint -Wno-style
-  -Irtl/include -Irtl/prim -Idv/l2tb
+  -Irtl/include -Irtl/prim -Idv/tb -Idv/l2tb
   -GBuild="$build" -GNumL2s="$l2s"
   -MAKEFLAGS "OPT_FAST=-O0 OPT_GLOBAL=-O0"
   -Mdir "$obj" --top-module dz_l2tb_top -o Vdz_l2tb_top
   rtl/lint/verilator.vlt -f rtl/dz_l2_cache.f
   dv/model/dz_tb_pkg.sv dv/ace/*.sv dv/agents/dz_tb_ace_mon.sv
   dv/l2tb/dz_l2tb_pkg.sv dv/l2tb/dz_l2tb_l1.sv dv/l2tb/dz_l2tb_top.sv)
-sources=(rtl dv/model dv/ace dv/agents dv/l2tb)
+sources=(rtl dv/model dv/ace dv/agents dv/tb/dz_tb_inject.sv dv/l2tb)
 
 # Parallel runs of one build wait for a single compile
 (

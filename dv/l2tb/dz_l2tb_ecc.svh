@@ -1,0 +1,491 @@
+    // REGISTERS
+    localparam logic [11:0] RegCtrl = 12'h000;
+    localparam logic [11:0] RegStatus = 12'h004;
+    localparam logic [11:0] RegFlush = 12'h008;
+    localparam logic [11:0] RegErrStatus = 12'h010;
+    localparam logic [11:0] RegErrAddrLo = 12'h014;
+    localparam logic [11:0] RegErrAddrHi = 12'h018;
+    localparam logic [11:0] RegErrType = 12'h020;
+    localparam logic [11:0] RegCeCount = 12'h024;
+    localparam logic [11:0] RegScrubInterval = 12'h028;
+    localparam int unsigned CtrlScrubEn = 2;
+    localparam int unsigned StatusFlushBusy = 1;
+    localparam int unsigned ErrCeData = 0;
+    localparam int unsigned ErrUeData = 1;
+    localparam int unsigned ErrPoison = 6;
+    localparam int unsigned SourceScrub = 3;
+    localparam int unsigned CoreBytes = Cfg.core_data_bits / 8;
+    localparam int unsigned CodeBits = dz_tb_inject_pkg::CodeBits;
+
+    typedef dz_tb_inject_pkg::dz_tb_ram ram_t;
+    typedef dz_tb_inject_pkg::dz_tb_flip flip_t;
+    typedef dz_tb_inject_pkg::word_t ram_word_t;
+
+    // One APB4 transfer with the setup and access phases on falling edges
+    task apb(int c, bit write, logic [11:0] addr, logic [31:0] wdata,
+             output logic [31:0] rdata);
+      int n;
+      @(negedge clk);
+      apb_req[c] = '0;
+      apb_req[c].paddr = addr;
+      apb_req[c].pwrite = write;
+      apb_req[c].pwdata = wdata;
+      apb_req[c].pstrb = 4'hf;
+      apb_req[c].psel = 1'b1;
+      @(negedge clk);
+      apb_req[c].penable = 1'b1;
+      n = 0;
+      @(posedge clk);
+      while (!apb_rsp[c].pready && n < 64) begin
+        @(posedge clk);
+        n++;
+      end
+      if (!apb_rsp[c].pready) fail($sformatf("L2 %0d: APB transfer to %h not completed", c, addr));
+      if (apb_rsp[c].pslverr) fail($sformatf("L2 %0d: APB transfer to %h got PSLVERR", c, addr));
+      rdata = apb_rsp[c].prdata;
+      @(negedge clk);
+      apb_req[c].psel = 1'b0;
+      apb_req[c].penable = 1'b0;
+    endtask
+
+    task reg_read(int c, logic [11:0] addr, output logic [31:0] value);
+      apb(c, 1'b0, addr, '0, value);
+    endtask
+
+    task reg_write(int c, logic [11:0] addr, logic [31:0] value);
+      logic [31:0] unused;
+      apb(c, 1'b1, addr, value, unused);
+    endtask
+
+    // Error log of one L2: status, type and address
+    task read_log(int c, output logic [31:0] status, output logic [31:0] kind, output addr_t addr);
+      logic [31:0] lo;
+      logic [31:0] hi;
+      reg_read(c, RegErrStatus, status);
+      reg_read(c, RegErrType, kind);
+      reg_read(c, RegErrAddrLo, lo);
+      reg_read(c, RegErrAddrHi, hi);
+      addr = {8'h0, hi[23:0], lo};
+    endtask
+
+    task clear_log(int c);
+      reg_write(c, RegErrStatus, 32'hff);
+    endtask
+
+    // BACKDOOR
+    // The bound RAM models name their L2 by the generate loop of the testbench top
+    function void map_rams();
+      foreach (dz_tb_inject_pkg::rams[k]) begin
+        dz_tb_inject_pkg::rams[k].cache = dz_tb_inject_pkg::index_after(
+            dz_tb_inject_pkg::rams[k].path, "gen_l2[");
+        if (dz_tb_inject_pkg::contains(dz_tb_inject_pkg::rams[k].path, ".u_tag.")) begin
+          dz_tb_inject_pkg::rams[k].kind = dz_tb_inject_pkg::RamTagMain;
+        end
+        if ($test$plusargs("list_rams")) begin
+          $display("RAM %0d: %s %0d x %0d, %s, L2 %0d bank %0d way %0d", k,
+                   dz_tb_inject_pkg::rams[k].path, dz_tb_inject_pkg::rams[k].depth,
+                   dz_tb_inject_pkg::rams[k].width, dz_tb_inject_pkg::rams[k].kind.name(),
+                   dz_tb_inject_pkg::rams[k].cache, dz_tb_inject_pkg::rams[k].bank,
+                   dz_tb_inject_pkg::rams[k].way);
+        end
+      end
+    endfunction
+
+    function int set_of(addr_t a);
+      return int'((a / LineBytes) % Cfg.sets);
+    endfunction
+
+    function int bank_of(addr_t a);
+      return int'((a % LineBytes) / CoreBytes);
+    endfunction
+
+    function int code_of(addr_t a);
+      return int'((a % CoreBytes) / 8);
+    endfunction
+
+    function ram_t data_ram(int c, int bank, int way);
+      ram_t r;
+      r = dz_tb_inject_pkg::find(dz_tb_inject_pkg::RamData, c, bank, way);
+      if (r == null) fail($sformatf("backdoor: no data RAM for L2 %0d bank %0d way %0d", c, bank,
+                                    way));
+      return r;
+    endfunction
+
+    function ram_t tag_ram(int c, int way);
+      ram_t r;
+      r = dz_tb_inject_pkg::find(dz_tb_inject_pkg::RamTagMain, c, 0, way);
+      if (r == null) fail($sformatf("backdoor: no tag RAM for L2 %0d way %0d", c, way));
+      return r;
+    endfunction
+
+    task peek(ram_t r, int word, output ram_word_t value);
+      r.peek_word = word;
+      r.peek_done = 1'b0;
+      r.peek_req = 1'b1;
+      while (!r.peek_done) @(posedge clk);
+      value = r.peek_value;
+    endtask
+
+    function logic [63:0] latest_word(addr_t a);
+      line_t l;
+      l = latest(line_of(a));
+      return l[(a % LineBytes) / 8 * 64+:64];
+    endfunction
+
+    // Way of L2 c that holds the latest version of the 64-bit word at a, found in the data RAM
+    // by its value; the data bits of a code word are taken to be its low 64 bits. A release
+    // reaches the RAM through the bank write queue some cycles after its handshake.
+    task locate(int c, addr_t a, output int way);
+      int found;
+      way = -1;
+      found = 0;
+      for (int attempt = 0; attempt < 20 && found == 0; attempt++) begin
+        if (attempt != 0) cycles(4);
+        for (int w = 0; w < int'(Cfg.ways); w++) begin
+          ram_word_t v;
+          ram_t r;
+          r = data_ram(c, bank_of(a), w);
+          if (r == null) return;
+          peek(r, set_of(a), v);
+          if (v[code_of(a)*CodeBits+:64] == latest_word(a)) begin
+            way = w;
+            found++;
+          end
+        end
+      end
+      if (found != 1) begin
+        fail($sformatf("backdoor: word %h found in %0d ways of L2 %0d", a, found, c));
+        way = -1;
+      end
+    endtask
+
+    task inject_data(int c, addr_t a, int way, int bits, output flip_t f);
+      ram_t r;
+      r = data_ram(c, bank_of(a), way);
+      f = dz_tb_inject_pkg::flip(r, set_of(a), dz_tb_inject_pkg::random_mask(
+                                 code_of(a) * CodeBits, CodeBits, bits), bits);
+      while (!f.applied) @(posedge clk);
+    endtask
+
+    task inject_tag(int c, addr_t a, int way, int bits, output flip_t f);
+      ram_t r;
+      r = tag_ram(c, way);
+      f = dz_tb_inject_pkg::flip(r, set_of(a), dz_tb_inject_pkg::random_mask(0, r.width, bits),
+                                 bits);
+      while (!f.applied) @(posedge clk);
+    endtask
+
+    function bit word_busy(ram_t r, int word);
+      foreach (r.open[k]) if (r.open[k].word == word) return 1'b1;
+      foreach (r.pending[k]) if (r.pending[k].word == word) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    // Errors seen by the log since the last clear, and the interrupt with them
+    task expect_log(int c, int class_bit, string what, bit check_capture = 1'b0,
+                    addr_t addr = '0, int source = -1);
+      logic [31:0] status;
+      logic [31:0] kind;
+      addr_t logged;
+      read_log(c, status, kind, logged);
+      if (!status[class_bit]) begin
+        fail($sformatf("%s: ERR_STATUS %h lacks class %0d", what, status, class_bit));
+      end else if (!irq[c]) begin
+        fail($sformatf("%s: ERR_STATUS %h with the interrupt low", what, status));
+      end
+      if (check_capture) begin
+        if (!kind[31] || int'(kind[2:0]) != class_bit || logged != addr ||
+            (source >= 0 && int'(kind[6:4]) != source)) begin
+          fail($sformatf("%s: log holds type %h address %h, expected class %0d source %0d address %h",
+                         what, kind, logged, class_bit, source, addr));
+        end
+      end
+    endtask
+
+    // Puts the line in L2 0 alone, clean or dirty, and returns the way holding it
+    task l2_only(addr_t line, bit dirty, output int way);
+      setup(0, line, dirty ? SET_L2_DIRTY : SET_L2_CLEAN);
+      locate(0, line, way);
+    endtask
+
+    // A Get of a line from L1 a, with the error it must get
+    task get_expect(int a, dz_acq_op_e op, addr_t line, dz_err_e err, string what);
+      l2tb_job j;
+      j = get(a, op, line);
+      j.err_ok = err != DZ_ERR_NONE;
+      wait_job(j);
+      if (j.err != err) fail($sformatf("%s: %s of %h granted with %s, expected %s", what, op.name(),
+                                       line, j.err.name(), err.name()));
+      if (state_of(a, line) != L1_I) do_job(a, J_PUT, line);
+      wait_all_idle();
+    endtask
+
+    // SINGLE-BIT ERRORS UNDER RANDOM TRAFFIC
+    // Single flips go into data code words and tag entries of pool sets while the L1s run random
+    // traffic. Every grant, snoop and final line is checked against the versions, and no grant
+    // may carry an error.
+    task t_ecc_single();
+      int data_flips;
+      int tag_flips;
+      int read_flips;
+      logic [31:0] count;
+      map_rams();
+      data_flips = 0;
+      tag_flips = 0;
+      fork
+        random_phase(ops);
+        while (traffic_on || data_flips + tag_flips == 0) begin
+          addr_t a;
+          int c;
+          int way;
+          ram_t r;
+          int word;
+          cycles($urandom_range(40, 10));
+          if (!traffic_on && data_flips + tag_flips != 0) break;
+          c = $urandom_range(NumL2s - 1);
+          way = $urandom_range(Cfg.ways - 1);
+          a = random_addr(3);
+          word = set_of(a);
+          if ($urandom_range(99) < 25) begin
+            r = tag_ram(c, way);
+            if (r == null || word_busy(r, word)) continue;
+            void'(dz_tb_inject_pkg::flip(r, word, dz_tb_inject_pkg::random_mask(0, r.width, 1),
+                                         1));
+            tag_flips++;
+          end else begin
+            r = data_ram(c, bank_of(a), way);
+            if (r == null || word_busy(r, word)) continue;
+            void'(dz_tb_inject_pkg::flip(r, word, dz_tb_inject_pkg::random_mask(
+                                         code_of(a) * CodeBits, CodeBits, 1), 1));
+            data_flips++;
+          end
+        end
+      join
+      read_flips = 0;
+      foreach (dz_tb_inject_pkg::flips[k]) if (dz_tb_inject_pkg::flips[k].reads != 0) read_flips++;
+      final_check();
+      reg_read(0, RegCeCount, count);
+      $display("ECC single: %0d flips injected (%0d data, %0d tag), %0d read while in error, CE_COUNT of L2 0 is %0d",
+               data_flips + tag_flips, data_flips, tag_flips, read_flips, count);
+      if (read_flips < 10) fail($sformatf("only %0d flips were read while in error", read_flips));
+    endtask
+
+    // DOUBLE-BIT ERRORS IN LINES OF THE L2 ALONE
+    // A clean line is invalidated and fetched again, so its Get gets good data. A dirty line is
+    // poisoned: every Get gets DZ_ERR_ECC, a snoop answers with Error, and memory never receives
+    // it. Each error must be logged as UE_DATA with its word address.
+    task t_ecc_double();
+      int injected;
+      int reported;
+      addr_t poisoned[$];
+      line_t mem_before[$];
+      map_rams();
+      u_ic.set_mode_fast();
+      quiet_agents(FastAnswer);
+      injected = 0;
+      reported = 0;
+      for (int round = 0; round < 8; round++) begin
+        addr_t line;
+        addr_t a;
+        int way;
+        int fetched;
+        bit dirty;
+        flip_t f;
+        logic [31:0] status;
+        logic [31:0] kind;
+        addr_t logged;
+        dirty = round % 2 == 1;
+        line = next_line();
+        l2_only(line, dirty, way);
+        if (way < 0) continue;
+        a = line + addr_t'(8 * $urandom_range(LineBytes / 8 - 1));
+        clear_log(0);
+        fetched = fetches(0, line);
+        if (dirty) begin
+          poisoned.push_back(line);
+          mem_before.push_back(mem_line(line));
+        end
+        inject_data(0, a, way, 2, f);
+        injected++;
+        get_expect(1, DZ_ACQ_GET_SHARED, line, dirty ? DZ_ERR_ECC : DZ_ERR_NONE,
+                   $sformatf("double-bit error in a %s line", dirty ? "dirty" : "clean"));
+        if (!dirty && fetches(0, line) == fetched) begin
+          fail($sformatf("clean line %h with a double-bit error was not fetched again", line));
+        end
+        read_log(0, status, kind, logged);
+        if (status[ErrUeData]) reported++;
+        expect_log(0, ErrUeData, $sformatf("double-bit error in line %h", line), 1'b1, a & ~addr_t'(7));
+        if (dirty) begin
+          poisoned_line[line] = 1'b1;
+          clear_log(0);
+          get_expect(0, DZ_ACQ_GET_UNIQUE, line, DZ_ERR_ECC, "second access to a poisoned line");
+          expect_log(0, ErrPoison, $sformatf("access to poisoned line %h", line));
+          u_ic.snoop_stat_clear();
+          phantom(line, AcSnoopCleanShared);
+          wait_all_idle();
+          if (last_cr(0, line) != 5'b11011) begin
+            fail($sformatf("CleanShared of poisoned line %h answered %b, expected W S E D", line,
+                           last_cr(0, line)));
+          end
+        end
+        clear_log(0);
+        if (irq[0]) fail("interrupt still high after the error status was cleared");
+      end
+      foreach (poisoned[i]) begin
+        if (mem_line(poisoned[i]) != mem_before[i]) begin
+          fail($sformatf("poisoned line %h reached memory: %s", poisoned[i],
+                         line_hex(mem_line(poisoned[i]))));
+        end
+      end
+      $display("ECC double: %0d double-bit errors injected, %0d reported", injected, reported);
+      if (reported != injected || injected == 0) begin
+        fail($sformatf("%0d of %0d double-bit errors reported", reported, injected));
+      end
+      final_check();
+    endtask
+
+    // SCRUBBER
+    // Errors in lines that no request touches are found by the scrubber, which starts at set 0
+    // and visits every way of a set in turn. The lines sit in low sets so one pass reaches them
+    // early.
+    task t_ecc_scrub();
+      addr_t lines[3];
+      int ways[3];
+      flip_t flips[3];
+      logic [31:0] ctrl;
+      logic [31:0] count;
+      int n;
+      map_rams();
+      u_ic.set_mode_fast();
+      quiet_agents(FastAnswer);
+      for (int k = 0; k < 3; k++) begin
+        lines[k] = far_line(k + 1);
+        l2_only(lines[k], k == 1, ways[k]);
+        if (ways[k] < 0) begin
+          final_check();
+          return;
+        end
+      end
+      clear_log(0);
+      reg_write(0, RegCeCount, 0);
+      inject_data(0, lines[0] + 8, ways[0], 1, flips[0]);
+      inject_data(0, lines[1] + 16, ways[1], 2, flips[1]);
+      inject_data(0, lines[2] + 24, ways[2], 2, flips[2]);
+      poisoned_line[lines[1]] = 1'b1;
+      reg_write(0, RegScrubInterval, 1);
+      reg_read(0, RegCtrl, ctrl);
+      ctrl[CtrlScrubEn] = 1'b1;
+      reg_write(0, RegCtrl, ctrl);
+      n = 0;
+      while (!(flips[0].written && flips[1].written && flips[2].written) &&
+             n < 4 * int'(Cfg.sets * Cfg.ways)) begin
+        @(posedge clk);
+        n++;
+      end
+      ctrl[CtrlScrubEn] = 1'b0;
+      reg_write(0, RegCtrl, ctrl);
+      $display("scrubber: words rewritten %0b %0b %0b after %0d cycles", flips[0].written,
+               flips[1].written, flips[2].written, n);
+      if (!flips[0].written) fail("the scrubber did not write back the corrected word");
+      else if (!flips[0].restored) fail("the scrubber wrote back a wrong corrected word");
+      reg_read(0, RegCeCount, count);
+      if (count == 0) fail("CE_COUNT stayed 0 after the scrubber corrected a word");
+      expect_log(0, ErrCeData, "scrubbed single-bit error", 1'b1, lines[0] + 8, SourceScrub);
+      expect_log(0, ErrUeData, "scrubbed double-bit errors");
+      clear_log(0);
+      get_expect(1, DZ_ACQ_GET_SHARED, lines[0], DZ_ERR_NONE, "line corrected by the scrubber");
+      get_expect(1, DZ_ACQ_GET_SHARED, lines[1], DZ_ERR_ECC, "dirty line poisoned by the scrubber");
+      begin
+        int fetched;
+        fetched = fetches(0, lines[2]);
+        get_expect(1, DZ_ACQ_GET_SHARED, lines[2], DZ_ERR_NONE,
+                   "clean line invalidated by the scrubber");
+        if (fetches(0, lines[2]) == fetched) fail("the scrubbed clean line was not fetched again");
+      end
+      final_check();
+    endtask
+
+    // EVERY WAY OF A SET POISONED
+    // Dirty lines of one set fill every way and each gets a double-bit error and an access, so
+    // every way is poisoned. A miss in that set is then answered with DZ_ERR_ECC and the full
+    // beat count instead of waiting.
+    task t_ecc_set_poisoned();
+      int way;
+      map_rams();
+      u_ic.set_mode_fast();
+      quiet_agents(FastAnswer);
+      for (int w = 0; w < int'(Cfg.ways); w++) begin
+        flip_t f;
+        l2_only(pool[w], 1'b1, way);
+        if (way < 0) begin
+          final_check();
+          return;
+        end
+        inject_data(0, pool[w], way, 2, f);
+        poisoned_line[pool[w]] = 1'b1;
+        get_expect(1, DZ_ACQ_GET_SHARED, pool[w], DZ_ERR_ECC, "poisoning a way");
+      end
+      clear_log(0);
+      get_expect(0, DZ_ACQ_GET_SHARED, pool[Cfg.ways], DZ_ERR_ECC, "miss in a poisoned set");
+      get_expect(1, DZ_ACQ_GET_UNIQUE, pool[Cfg.ways + 1], DZ_ERR_ECC, "miss in a poisoned set");
+      expect_log(0, ErrPoison, "miss in a poisoned set");
+      clear_log(0);
+      final_check();
+    endtask
+
+    // WHOLE-CACHE FLUSH UNDER TRAFFIC
+    // Flushes run from APB while the L1s run random traffic, alternately cleaning and
+    // invalidating. Then, with every L1 line put back, a clean flush must leave memory with the
+    // latest version of every line, and an invalidating one must leave the L2 empty, so the next
+    // Get of each line is fetched again.
+    task flush(int c, bit invalidate);
+      logic [31:0] status;
+      int n;
+      reg_write(c, RegFlush, {30'b0, invalidate, 1'b1});
+      reg_read(c, RegStatus, status);
+      n = 0;
+      while (status[StatusFlushBusy] && n < 8 * int'(Cfg.sets * Cfg.ways)) begin
+        reg_read(c, RegStatus, status);
+        n++;
+      end
+      if (status[StatusFlushBusy]) fail($sformatf("L2 %0d: flush still busy", c));
+    endtask
+
+    task t_flush();
+      int flushes;
+      u_ic.set_mode_random();
+      flushes = 0;
+      fork
+        random_phase(ops);
+        while (traffic_on || flushes == 0) begin
+          cycles($urandom_range(400, 100));
+          for (int c = 0; c < int'(NumL2s); c++) flush(c, flushes % 2 == 1);
+          flushes++;
+        end
+      join
+      $display("flush: %0d flushes of every L2 under traffic", flushes);
+      wait_all_idle();
+      for (int a = 0; a < int'(Agents); a++) begin
+        addr_t lines[$];
+        foreach (held[a][line]) lines.push_back(line);
+        foreach (lines[i]) do_job(a, J_PUT, lines[i]);
+      end
+      wait_all_idle();
+      for (int c = 0; c < int'(NumL2s); c++) flush(c, 1'b0);
+      foreach (versions[line]) begin
+        if (!poisoned_line.exists(line) && mem_line(line) != latest(line)) begin
+          fail($sformatf("after a clean flush memory of line %h is %s, latest %s", line,
+                         line_hex(mem_line(line)), line_hex(latest(line))));
+        end
+      end
+      for (int c = 0; c < int'(NumL2s); c++) flush(c, 1'b1);
+      for (int k = 0; k < 4; k++) begin
+        int fetched;
+        fetched = fetches(0, pool[k]);
+        get_expect(0, DZ_ACQ_GET_SHARED, pool[k], DZ_ERR_NONE, "Get after an invalidating flush");
+        if (fetches(0, pool[k]) == fetched) begin
+          fail($sformatf("line %h was still in L2 0 after an invalidating flush", pool[k]));
+        end
+      end
+      final_check();
+    endtask

@@ -55,7 +55,7 @@ First review
      - A dirty line with an uncorrectable error is invalidated or written back as good data, so later readers get corrupt data with OKAY.
      - high, silent corruption
      - The line stays resident and poisoned, is never a victim, and answers every access with an error. Uncorrectable L1 tags are repaired from the other copy or poison the way.
-     - not yet covered
+     - ``l2tb_ecc_double_b1`` in the L2 (fails, the L2 repair is not built). Not yet covered in the L1
    * - R9
      - A posted store whose fill returns DECERR either vanishes unreported or retries forever, and B errors on writebacks are unreported.
      - high, lost store or hang
@@ -128,4 +128,4 @@ Second review
      - The L2 sends CR before it has checked the ECC of the data it will transfer, so corrupt data is installed as good.
      - high, silent corruption
      - CR waits until all data to be transferred has passed ECC, and probe answers carry a poison flag. Probes for such snoops leave in the cycle after AC to keep the 8-cycle figure.
-     - ``l2tb_s6_poison_b1`` (fails, see known issues) and ``l2_smoke_b1`` for poisoned L1 answers. An uncorrectable L2 copy is not tested, see known issues
+     - ``l2tb_s6_poison_b1`` for poisoned L1 answers and an uncorrectable word in the L2's copy (fails on the ACE monitor, see known issues), and ``l2_smoke_b1`` for poisoned L1 answers

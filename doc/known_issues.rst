@@ -17,8 +17,10 @@ Failing tests
      - a load (or an LR) returns the zeros of a CBO_ZERO of the same core that is younger than the load, so the load sees a later write of its own core. Not yet traced. ``top_long_phantom`` and ``top_b2_long_mix`` also have a load that returns a value older than one an earlier load of the line saw
    * - ``top_b4_long_mix``, ``top_b4_long_reset``
      - at the wide-core build a 16- or 32-byte load returns bytes older than a value that an earlier load of the same bytes returned. Not yet traced
-   * - ``top_long_errors``, ``top_b4_long_busy``, ``l2tb_rand_b1_s103``, ``l2tb_rand_reset_b1_s104``
-     - the ACE checker stops on a second transaction to a line that already has one outstanding from the same cache. The two L2 tests passed on the RTL of the middle of the session and fail after the last changes to the shared eviction, snoop and maintenance units were merged. The change that broke them is not yet found
+   * - ``top_long_errors``, ``top_b4_long_busy``
+     - the ACE checker stops on a second transaction to a line that already has one outstanding from the same cache. Not yet traced
+   * - ``l2tb_rand_b1_s103``, ``l2tb_rand_reset_b1_s104``, ``l2tb_ecc_single_b1``
+     - the ACE checker stops on a second transaction to a line. In the first two the L2 held the line Shared and issued CleanUnique, a CleanInvalid snoop took the copy, and the ReadUnique that fetches the lost line went out on AR before the RACK of the CleanUnique, against the rule that an AR to a line waits for the RACK of the previous read of it. ``l2tb_ecc_single_b1`` stops on the same check and has not been traced
    * - ``top_b6_rand_c2``, ``top_b6_snoop_matrix``, ``top_b6_long_*``
      - the testbench at build 6 (16 ways, 128-byte lines, 32 MSHRs) still does not compile within the 12-minute build budget. The random fill of the SRAM models is no longer unrolled, which took the generated C++ from 198 MB to 43 MB, but the C++ compile still runs past the budget
    * - ``feat_ecc_poison``, ``feat_ecc_victim``, ``feat_flush_poison``, ``feat_ecc_scrub``
@@ -36,11 +38,13 @@ Failing tests
    * - ``l2tb_snoop_busy_b1``
      - under saturating inner-port traffic the worst CR comes 42 cycles after AC against 32 (59 in an earlier run), with the L1s answering probes within 3 cycles when no Put is queued ahead of the answer
    * - ``l2tb_s6_poison_b1``
-     - the test expects the snoop table's poisoned row for a ReadShared whose L1 answer was poisoned, where the specification (Inner port, Snoops and the L1 copies) now answers it as a ReadClean (W S E D) and keeps the line, because the L1 keeps its Shared copy. The test has not been brought in line, and its CleanInvalid case has not been rerun on that RTL
+     - the L2 answers as the specification gives: ReadUnique W P E D, ReadShared W S E D with the line kept, CleanInvalid W E with the line kept, and later Gets of a kept line get ``DZ_ERR_ECC``. A ReadShared of a dirty L2 line with an uncorrectable word is answered W S E D. The ACE monitor accepts only W P E D for a ReadShared of a poisoned line, and the ACE checker moves the line to Shared on IsShared, so it stops on the WasUnique of the final CleanInvalid
    * - ``l2tb_rand_b3_s301``, ``l2tb_rand_b3_s302``, ``l2tb_rand_reset_b3_s303``
-     - at build 3 a GetUnique or GetShared is granted data that the L1 agent's reference does not expect, a few thousand cycles in. Not yet traced
+     - at build 3 the test pool overlapped the NC and device regions of the testbench, whose random fill overwrote pool lines in memory behind the versions. The regions have been moved, and the tests have not been rerun since
    * - ``l2tb_cbo_b1``, ``l2tb_uncached_b1``, ``l2tb_rand_full_b1_s105``, ``l2tb_rand_full_b5_s505``
      - CBO and uncached requests on the inner port are answered with ``DZ_ERR_BUS`` (not built)
+   * - ``l2tb_ecc_double_b1``, ``l2tb_ecc_scrub_b1``, ``l2tb_ecc_set_poisoned_b1``, ``l2tb_flush_b1``
+     - the L2 has no repair operation, scrubber, error logging of ECC events or whole-cache flush yet. A clean line with a double-bit error is granted with ``DZ_ERR_ECC`` and is not fetched again. Nothing is logged, and a dirty line with a double-bit error is not poisoned, so a CleanShared takes it with W S P E D. The scrubber rewrites nothing, and a flush completes without writing back or invalidating anything
 
 Cover points not hit
 ====================
@@ -58,13 +62,13 @@ Not built or not measured
 =========================
 
 - L2: CBOs and NC accesses on the inner port are answered with ``DZ_ERR_BUS`` and have no effect. The whole-cache flush, the repair operation, scrubbing, the write-back of corrected words, the invalidation of a clean line with an uncorrectable error and logging of data and tag errors (only bus errors are logged) are not built in the L2, and its SCRUB_EN, SCRUB_INTERVAL and ECC_CORR_EN have no effect. The stride prefetcher and its APB controls are not connected in the L2. Snoops that wait for the B of an eviction entry, and acquires that wait for a Put still in flight, are retried rather than woken. The snoop CR latency of 8 cycles is measured only at the default build, with L1 answers whose last transfer comes 2 cycles after the probe (``l2_smoke_b1``). At build 5 a four-beat answer with data takes longer than the assumed 3 cycles, and CR comes 9 cycles after AC.
-- L2 snoops: a poisoned probe answer is tested only for ReadUnique (``l2_smoke_*``, Error and PassDirty on CR, memory not written). No test makes an L2 line uncorrectable under a snoop, and no test sends a poisoned answer to a snoop that keeps the line, so those outcomes are checked only by reading. No test fills the probe table so that a snoop waits for room. A snoop that meets an acquire's or a victim's probe job of its line waits for it, which the random snoop tests reach, but no test counts how often.
-- L2 acquires: no test makes every way of a set poisoned, so the ``DZ_ERR_ECC`` answer for that set is checked only by reading. The acquire queue's wake-ups are checked by the unit tests ``l2_replay_*`` only, because the L2 tests keep one acquire per L1 in flight and never run out of MSHRs or ways.
+- L2 snoops: poisoned probe answers and an uncorrectable word in the L2's copy are tested by ``l2tb_s6_poison_b1``, which fails for the reason above. No test fills the probe table so that a snoop waits for room. A snoop that meets an acquire's or a victim's probe job of its line waits for it, which the random snoop tests reach, but no test counts how often.
+- L2 acquires: the ``DZ_ERR_ECC`` answer for a set whose ways are all poisoned is tested by ``l2tb_ecc_set_poisoned_b1``, which cannot poison a way until the repair is built. The acquire queue's wake-ups are checked by the unit tests ``l2_replay_*`` only, because the L2 tests keep one acquire per L1 in flight and never run out of MSHRs or ways.
 - L1: the prefetcher is built as a unit but not connected as a main-pipe source. With it connected and enabled, random runs failed, so it was left out. A store-merge entry that covers the whole line is drained by ReadUnique or CleanUnique and a read-modify-write, not by MakeUnique as the specification's table of issued transactions states (only CBO_ZERO uses MakeUnique).
 - L1 core port: an LR waits for every CBO and fence taken before it, not only for a CBO_ZERO of its line, and a load taken in the same cycle as an AMO or SC waits for the whole atomic. Both cost cycles only; neither is measured.
 - L1 eviction: an eviction entry does not raise AWVALID while any snoop to its line is in the snoop queue, dispatched or not, or waits for its CR handshake. Under a stream of snoops to one line this delays the write without a stated bound. No test measures it.
 - L1 wake-ups: the atomics unit, the maintenance engine and the replay queue take an MSHR or eviction completion of the last three cycles as the completion they were told to wait for. When the index was freed and reused within those cycles, the waiter retries once too early and then waits again. The maintenance engine excludes an eviction entry that its own CBO allocated, because there a wrong wake-up answered the CBO before its write.
-- Second review S2 in the L2 top: the probe table's reprobe of a grant made after an early probe is unit-tested, and ``l2tb_s2_grant_after_probe_b1`` sends invalidating snoops 0 to 15 cycles after an L1's request of a line the L2 holds, but no test checks from the ports that a grant fell between the early probe and the snoop's decision. The probe table's unit test runs the early-probe mode without the stage-4 answer, which only the L2 tests reach.
+- Second review S2 in the L2 top: the probe table's reprobe of a grant made after an early probe is unit-tested, and ``l2tb_s2_grant_after_probe_b1`` sends invalidating snoops 0 to 15 cycles after an L1's request of a line the L2 holds, and counts the grants whose first beat falls between the AC handshake and the CR (6 of 16 in the last run). The inclusion checks then cover the reprobe. The probe table's unit test runs the early-probe mode without the stage-4 answer, which only the L2 tests reach.
 - Second review S3: a fill answered with PassDirty and an error installs the line poisoned (``top_s3_error_fill_dirty``, unit test ``mshr_*``), and ``feat_flush_poison`` flushes and cleans a poisoned line, but it stops on the ACE checker, which does not model poisoned lines (see above).
 - ECC repairs in the L1 main pipe (the repair and scrub operation, tag repair from the other copy, poisoned ways, cancelled accesses and the error events) have no unit test of their own. They are checked at the top level by the ECC feature tests.
 - A main-pipe access that reads an uncorrectable word is cancelled in stage 3 from the decoded data, and a repair's tag write and corrected-line write are chosen there too. This puts the data-RAM read and SECDED decode in front of the tag write enable, the MSHR command and the eviction allocation. ``make synth`` has not been run on it.
@@ -81,4 +85,4 @@ Not built or not measured
 - Line and branch coverage has not been measured (``make coverage`` was not run). Mutant rows 6, 11, 15, 19, 20 and 27 are held out of CI for want of a test that catches them (``doc/mutants.rst``).
 - The L1 and L2 tops repeat large wiring blocks (the instantiation of the shared units), and the L2 main pipe (``dz_pipe_l2_main_decide.sv``) repeats parts of the lookup of the L1 main pipe. A shared unit-wiring layer would remove most of it.
 - The L2 rumur model has one line, so the design-review case R7 (releases stuck behind acquires of other lines) is not model-checked, and it has no errors, reset, CBOs or uncached accesses (``doc/protocol_model.rst``).
-- The L2 testbench judges inclusion from the ports only. A clean line can leave an L2 without an ACE transaction, so an L1 that keeps a line its L2 dropped silently is seen only at the next snoop, writeback or grant of that line. It drives no APB traffic, DVM messages or uncached LR and SC, and its poison comes only from the L1 agents.
+- The L2 testbench judges inclusion from the ports only. A clean line can leave an L2 without an ACE transaction, so an L1 that keeps a line its L2 dropped silently is seen only at the next snoop, writeback or grant of that line. It drives no DVM messages. Only the ECC and flush tests drive APB, and the random tests inject no array errors. The ECC tests find a line's way by matching its latest data in the data RAMs, and they take the data bits of each 72-bit code word to be its low 64 bits.

@@ -408,7 +408,7 @@ module dz_l2tb_l1 #(
       end
       DZ_ACQ_UC_READ: begin
         if (gop != DZ_GNT_UDATA) fail($sformatf("%s: expected uncached data", what));
-        if (exokay && !j.lock) fail($sformatf("%s: EXOKAY without lock", what));
+        if (exokay) fail($sformatf("%s: exokay set on uncached read data", what));
         j.t.rsp_err = err;
         for (int i = 0; i < (1 << j.size); i++) begin
           addr_t a;

@@ -8,7 +8,8 @@ module dz_data_bank_queue #(
     localparam int unsigned     Words     = dz_pkg::dz_bank_words(Cfg),
     localparam int unsigned     FillLimit = Cfg.bank_queue_entries,
     localparam int unsigned     Entries   = FillLimit + 4,
-    localparam int unsigned     CountBits = $clog2(Entries + 1)
+    localparam int unsigned     CountBits = $clog2(Entries + 1),
+    localparam int unsigned     SlotBits  = $clog2(Entries)
 ) (
     input  logic                              clk_i,
     input  logic                              rst_ni,
@@ -49,9 +50,11 @@ module dz_data_bank_queue #(
   // main pipe. It samples main_space_o in stage 0 and pushes in stage 3, so
   // up to four of its writes can be under way when the flag is read.
   //
-  // Entries stay where they were pushed and one-hot pointers move, so a drain
-  // only rotates the read pointer, and every read port is an AND-OR of the
-  // entries under a one-hot select. A lookup registers the youngest matching
+  // Entries stay where they were pushed and one-hot pointers move, so a
+  // drain only rotates the read pointer and the head is an AND-OR of the
+  // entries under it. A push marks every older entry of its set and way as
+  // shadowed, so each set and way has at most one live entry, the youngest,
+  // and a lookup needs no age search. A lookup registers the slot of the live
   // entry of each way, which stays valid in the next cycle because a bank
   // that is read is not drained in the same cycle and a push only writes a
   // free entry. The load pipe and the main pipe never look up one bank in the
@@ -67,61 +70,23 @@ module dz_data_bank_queue #(
     logic [Words-1:0]    poison;
   } word_t;
 
-  typedef struct packed {
-    logic [IdxBits-1:0] set;
-    logic [WayBits-1:0] way;
-    word_t              word;
-  } entry_t;
-
   function automatic select_t rotate(select_t select);
     return {select[Entries-2:0], select[Entries-1]};
   endfunction
 
-  function automatic entry_t read_entry(entry_t entries[Entries], select_t select);
-    entry_t entry;
-    entry = '0;
-    for (int unsigned slot = 0; slot < Entries; slot++) begin
-      entry |= entries[slot] & {$bits(entry_t) {select[slot]}};
-    end
-    return entry;
-  endfunction
-
-  function automatic word_t read_word(entry_t entries[Entries], select_t select);
-    word_t word;
-    word = '0;
-    for (int unsigned slot = 0; slot < Entries; slot++) begin
-      word |= entries[slot].word & {$bits(word_t) {select[slot]}};
-    end
-    return word;
-  endfunction
-
-  // Highest set bit, as one-hot
-  function automatic select_t last_one(select_t value);
-    select_t above;
-    above = '0;
-    for (int slot = Entries - 2; slot >= 0; slot--) begin
-      above[slot] = above[slot+1] || value[slot+1];
-    end
-    return value & ~above;
-  endfunction
-
   // STORAGE
-  entry_t                  entries_q    [Entries];
+  // Set, way and word are kept apart so that each read port selects only the fields it needs
+  logic    [  IdxBits-1:0] set_q                                                 [Entries];
+  logic    [  WayBits-1:0] way_q                                                 [Entries];
+  word_t                   word_q                                                [Entries];
   select_t                 valid_q;
+  select_t                 shadow_q;  // a younger entry has the same set and way
   select_t                 rd_sel_q;
   select_t                 wr_sel_q;
   logic    [CountBits-1:0] count_q;
   logic    [CountBits-1:0] count_next;
   logic    [  AgeBits-1:0] head_age_q;
   logic                    main_space_q;
-  entry_t                  push_entry;
-  entry_t                  head;
-
-  assign push_entry = '{
-          set: push_set_i,
-          way: push_way_i,
-          word: '{data: push_data_i, poison: push_poison_i}
-      };
 
   always_comb begin
     count_next = count_q;
@@ -136,8 +101,19 @@ module dz_data_bank_queue #(
   always_ff @(posedge clk_i) begin
     for (int unsigned slot = 0; slot < Entries; slot++) begin
       if (push_i && wr_sel_q[slot]) begin
-        entries_q[slot] <= push_entry;
+        set_q[slot]  <= push_set_i;
+        way_q[slot]  <= push_way_i;
+        word_q[slot] <= '{data: push_data_i, poison: push_poison_i};
       end
+    end
+  end
+
+  // Entries that a push shadows
+  select_t push_twin;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < Entries; slot++) begin
+      push_twin[slot] = valid_q[slot] && (set_q[slot] == push_set_i) && (way_q[slot] == push_way_i);
     end
   end
 
@@ -145,13 +121,15 @@ module dz_data_bank_queue #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q      <= '0;
+      shadow_q     <= '0;
       rd_sel_q     <= select_t'(1);
       wr_sel_q     <= select_t'(1);
       count_q      <= '0;
       head_age_q   <= '0;
       main_space_q <= 1'b0;
     end else begin
-      valid_q <= (valid_q & ~(pop_i ? rd_sel_q : '0)) | (push_i ? wr_sel_q : '0);
+      valid_q  <= (valid_q & ~(pop_i ? rd_sel_q : '0)) | (push_i ? wr_sel_q : '0);
+      shadow_q <= (shadow_q | (push_i ? push_twin : '0)) & ~(pop_i ? rd_sel_q : '0);
       if (pop_i) begin
         rd_sel_q <= rotate(rd_sel_q);
       end
@@ -174,61 +152,80 @@ module dz_data_bank_queue #(
   assign main_space_o = main_space_q;
   assign urgent_o = !empty_o && ((32'(count_q) >= FillLimit) || (32'(head_age_q) == AgeLimit - 1));
 
-  assign head = read_entry(entries_q, rd_sel_q);
-  assign head_valid_o = !empty_o;
-  assign head_set_o = head.set;
-  assign head_way_o = head.way;
-  assign head_data_o = head.word.data;
-  assign head_poison_o = head.word.poison;
-
-  // YOUNGEST MATCH PER WAY
-  // Both pipes' lookups are resolved in full and the late lookup enables only
-  // pick the result at the registers. Wrapped entries are younger than the
-  // ones at or after the head, and a push in the lookup cycle is the youngest.
-  select_t            wrapped;  // below the read pointer, so pushed after the rest
-  select_t [Ways-1:0] in_way;
-  logic    [Ways-1:0] lp_hit;
-  logic    [Ways-1:0] mp_hit;
-  select_t [Ways-1:0] lp_select;
-  select_t [Ways-1:0] mp_select;
-
-  function automatic select_t youngest(select_t match);
-    return last_one(((match & wrapped) != '0) ? (match & wrapped) : match);
-  endfunction
-
-  assign wrapped = rd_sel_q - 1'b1;
+  // HEAD
+  word_t head_word;
 
   always_comb begin
-    for (int unsigned way = 0; way < Ways; way++) begin
-      select_t lp_match;
-      select_t mp_match;
-      for (int unsigned slot = 0; slot < Entries; slot++) begin
-        in_way[way][slot] = valid_q[slot] && (32'(entries_q[slot].way) == way);
-        lp_match[slot]    = in_way[way][slot] && (entries_q[slot].set == lp_set_i);
-        mp_match[slot]    = in_way[way][slot] && (entries_q[slot].set == mp_set_i);
-      end
-      lp_hit[way]    = lp_match != '0;
-      mp_hit[way]    = mp_match != '0;
-      lp_select[way] = youngest(lp_match);
-      mp_select[way] = youngest(mp_match);
-      if (push_i && (32'(push_way_i) == way)) begin
-        if (push_set_i == lp_set_i) begin
-          lp_hit[way]    = 1'b1;
-          lp_select[way] = wr_sel_q;
+    head_set_o = '0;
+    head_way_o = '0;
+    head_word  = '0;
+    for (int unsigned slot = 0; slot < Entries; slot++) begin
+      head_set_o |= set_q[slot] & {IdxBits{rd_sel_q[slot]}};
+      head_way_o |= way_q[slot] & {WayBits{rd_sel_q[slot]}};
+      head_word |= word_q[slot] & {$bits(word_t) {rd_sel_q[slot]}};
+    end
+  end
+
+  assign head_valid_o  = !empty_o;
+  assign head_data_o   = head_word.data;
+  assign head_poison_o = head_word.poison;
+
+  // LIVE ENTRY PER WAY
+  // Both pipes' lookups are resolved in full and the late lookup enables only
+  // pick the result at the registers. The slot of each way is built as one
+  // bit plane per index bit, Ways wide. A push in the lookup cycle is the
+  // youngest entry of its way.
+  typedef logic [Ways-1:0] way_vec_t;
+
+  way_vec_t                way_hot   [Entries];
+  select_t                 lp_live;
+  select_t                 mp_live;
+  way_vec_t                push_hot;
+  way_vec_t                lp_push;
+  way_vec_t                mp_push;
+  logic     [SlotBits-1:0] push_slot;
+  way_vec_t                lp_hit;
+  way_vec_t                mp_hit;
+  way_vec_t [SlotBits-1:0] lp_plane;
+  way_vec_t [SlotBits-1:0] mp_plane;
+
+  always_comb begin
+    push_slot = '0;
+    lp_hit    = '0;
+    mp_hit    = '0;
+    lp_plane  = '0;
+    mp_plane  = '0;
+    for (int unsigned slot = 0; slot < Entries; slot++) begin
+      way_hot[slot] = way_vec_t'(1) << way_q[slot];
+      lp_live[slot] = valid_q[slot] && !shadow_q[slot] && (set_q[slot] == lp_set_i);
+      mp_live[slot] = valid_q[slot] && !shadow_q[slot] && (set_q[slot] == mp_set_i);
+      lp_hit |= way_hot[slot] & {Ways{lp_live[slot]}};
+      mp_hit |= way_hot[slot] & {Ways{mp_live[slot]}};
+      push_slot |= SlotBits'(slot) & {SlotBits{wr_sel_q[slot]}};
+      for (int unsigned index_bit = 0; index_bit < SlotBits; index_bit++) begin
+        if (slot[index_bit]) begin
+          lp_plane[index_bit] |= way_hot[slot] & {Ways{lp_live[slot]}};
+          mp_plane[index_bit] |= way_hot[slot] & {Ways{mp_live[slot]}};
         end
-        if (push_set_i == mp_set_i) begin
-          mp_hit[way]    = 1'b1;
-          mp_select[way] = wr_sel_q;
-        end
       end
+    end
+
+    push_hot = way_vec_t'(1) << push_way_i;
+    lp_push  = push_hot & {Ways{push_i && (push_set_i == lp_set_i)}};
+    mp_push  = push_hot & {Ways{push_i && (push_set_i == mp_set_i)}};
+    lp_hit |= lp_push;
+    mp_hit |= mp_push;
+    for (int unsigned index_bit = 0; index_bit < SlotBits; index_bit++) begin
+      lp_plane[index_bit] = (lp_plane[index_bit] & ~lp_push) | (lp_push & {Ways{push_slot[index_bit]}});
+      mp_plane[index_bit] = (mp_plane[index_bit] & ~mp_push) | (mp_push & {Ways{push_slot[index_bit]}});
     end
   end
 
   // LOOKUP REGISTERS
-  logic    [   Ways-1:0] lp_hit_q;
-  logic                  mp_hit_q;
-  select_t [   Ways-1:0] select_q;
-  logic    [WayBits-1:0] mp_way_q;
+  way_vec_t                lp_hit_q;
+  logic                    mp_hit_q;
+  way_vec_t [SlotBits-1:0] plane_q;
+  logic     [ WayBits-1:0] mp_way_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -242,9 +239,9 @@ module dz_data_bank_queue #(
 
   always_ff @(posedge clk_i) begin
     if (lp_lookup_i) begin
-      select_q <= lp_select;
+      plane_q <= lp_plane;
     end else if (mp_lookup_i) begin
-      select_q <= mp_select;
+      plane_q <= mp_plane;
     end
     if (mp_lookup_i) begin
       mp_way_q <= mp_way_i;
@@ -252,18 +249,24 @@ module dz_data_bank_queue #(
   end
 
   // BYPASS DATA
-  for (genvar way = 0; way < Ways; way++) begin : gen_lp_data
-    word_t word;
+  word_t lp_word[Ways];
 
-    assign word             = read_word(entries_q, select_q[way]);
-    assign lp_hit_o[way]    = lp_hit_q[way];
-    assign lp_data_o[way]   = word.data;
-    assign lp_poison_o[way] = word.poison;
+  always_comb begin
+    for (int unsigned way = 0; way < Ways; way++) begin
+      logic [SlotBits-1:0] index;
+      for (int unsigned index_bit = 0; index_bit < SlotBits; index_bit++) begin
+        index[index_bit] = plane_q[index_bit][way];
+      end
+      lp_word[way]     = word_q[index];
+      lp_hit_o[way]    = lp_hit_q[way];
+      lp_data_o[way]   = lp_word[way].data;
+      lp_poison_o[way] = lp_word[way].poison;
+    end
   end
 
   assign mp_hit_o    = mp_hit_q;
-  assign mp_data_o   = lp_data_o[mp_way_q];
-  assign mp_poison_o = lp_poison_o[mp_way_q];
+  assign mp_data_o   = lp_word[mp_way_q].data;
+  assign mp_poison_o = lp_word[mp_way_q].poison;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -293,6 +296,19 @@ module dz_data_bank_queue #(
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) !empty_o |-> (valid_q & rd_sel_q) != '0)
   else $error("dz_data_bank_queue: head entry not valid");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (shadow_q & ~valid_q) == '0)
+  else $error("dz_data_bank_queue: shadow mark on a free entry");
+
+  // Every set and way has at most one live entry
+  for (genvar slot = 0; slot < Entries; slot++) begin : gen_live_assert
+    for (genvar other = slot + 1; other < Entries; other++) begin : gen_other
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+                       valid_q[slot] && valid_q[other] && !shadow_q[slot] && !shadow_q[other] |->
+                       (set_q[slot] != set_q[other]) || (way_q[slot] != way_q[other]))
+      else $error("dz_data_bank_queue: two live entries of one set and way");
+    end
+  end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) urgent_o |-> head_valid_o)
   else $error("dz_data_bank_queue: urgent without a head");

@@ -55,12 +55,22 @@ module dz_secded_dec #(
   end
 
   // ERROR LOCATION
-  for (genvar bit_index = 0; bit_index < DataWidth; bit_index++) begin : gen_data_flip
-    assign data_flip[bit_index] = (syndrome_o == Columns[bit_index]);
+  // The loops are kept rolled in simulation, because every word of every way has a decoder and
+  // the unrolled compares make up a large share of the generated model.
+  always_comb begin
+    data_flip = '0;
+    /* verilator unroll_disable */
+    for (int unsigned bit_index = 0; bit_index < DataWidth; bit_index++) begin
+      data_flip[bit_index] = (syndrome_o == Columns[bit_index]);
+    end
   end
 
-  for (genvar row = 0; row < CheckWidth; row++) begin : gen_check_flip
-    assign check_flip[row] = (syndrome_o == CheckWidth'(1 << row));
+  always_comb begin
+    check_flip = '0;
+    /* verilator unroll_disable */
+    for (int unsigned row = 0; row < CheckWidth; row++) begin
+      check_flip[row] = (syndrome_o == CheckWidth'(1 << row));
+    end
   end
 
   assign data_o = data ^ data_flip;

@@ -56,6 +56,8 @@ module dz_data_array #(
 
   localparam int unsigned CodeBits = dz_pkg::DzEccWordBits;
   localparam int unsigned RamBits = Words * CodeBits;
+  localparam int unsigned Slots = Cfg.bank_queue_entries + 4;  // entries of each bank queue
+  localparam int unsigned SlotBits = $clog2(Slots);
 
   // Poisoned words are stored with two check bits inverted. The data field
   // stays as written and every later read decodes a double error.
@@ -72,8 +74,9 @@ module dz_data_array #(
   logic [Banks-1:0]                             urgent;
   logic [Banks-1:0]                             empty;
   logic [Banks-1:0][    Ways-1:0]               queue_lp_hit;
-  logic [Banks-1:0][    Ways-1:0][DataBits-1:0] queue_lp_data;
-  logic [Banks-1:0][    Ways-1:0][   Words-1:0] queue_lp_poison;
+  logic [Banks-1:0][    Ways-1:0][SlotBits-1:0] queue_lp_slot;
+  logic [Banks-1:0][   Slots-1:0][DataBits-1:0] queue_data;
+  logic [Banks-1:0][   Slots-1:0][   Words-1:0] queue_poison;
   logic [Banks-1:0]                             queue_mp_hit;
   logic [Banks-1:0][DataBits-1:0]               queue_mp_data;
   logic [Banks-1:0][   Words-1:0]               queue_mp_poison;
@@ -159,8 +162,9 @@ module dz_data_array #(
         .lp_lookup_i  (lp_read[bank]),
         .lp_set_i     (lp_rd_set_i),
         .lp_hit_o     (queue_lp_hit[bank]),
-        .lp_data_o    (queue_lp_data[bank]),
-        .lp_poison_o  (queue_lp_poison[bank]),
+        .lp_slot_o    (queue_lp_slot[bank]),
+        .slot_data_o  (queue_data[bank]),
+        .slot_poison_o(queue_poison[bank]),
         .mp_lookup_i  (mp_use[bank]),
         .mp_set_i     (mp_rd_set_i),
         .mp_way_i     (mp_rd_way_i),
@@ -212,7 +216,18 @@ module dz_data_array #(
   end
 
   // LOAD-PIPE READ DATA
-  // Select the bank read last cycle, then correct each way
+  // Select the bank read last cycle, then correct each way. The queue entries of that bank
+  // are selected once, and each way then reads its bypass word by slot.
+  logic [ Ways-1:0]               lp_queue_hit;
+  logic [ Ways-1:0][SlotBits-1:0] lp_queue_slot;
+  logic [Slots-1:0][DataBits-1:0] lp_queue_data;
+  logic [Slots-1:0][   Words-1:0] lp_queue_poison;
+
+  assign lp_queue_hit    = queue_lp_hit[lp_bank_q];
+  assign lp_queue_slot   = queue_lp_slot[lp_bank_q];
+  assign lp_queue_data   = queue_data[lp_bank_q];
+  assign lp_queue_poison = queue_poison[lp_bank_q];
+
   for (genvar way = 0; way < Ways; way++) begin : gen_lp_way
     logic [ RamBits-1:0]                lp_code;
     logic                               lp_bypass;
@@ -224,19 +239,17 @@ module dz_data_array #(
     logic [   Words-1:0][CheckBits-1:0] lp_syndrome;
 
     always_comb begin
-      lp_code          = '0;
-      lp_bypass        = 1'b0;
-      lp_bypass_data   = '0;
-      lp_bypass_poison = '0;
+      lp_code = '0;
       for (int unsigned bank = 0; bank < Banks; bank++) begin
         if (32'(lp_bank_q) == bank) begin
-          lp_code          = ram_rdata[bank][way];
-          lp_bypass        = queue_lp_hit[bank][way];
-          lp_bypass_data   = queue_lp_data[bank][way];
-          lp_bypass_poison = queue_lp_poison[bank][way];
+          lp_code = ram_rdata[bank][way];
         end
       end
     end
+
+    assign lp_bypass        = lp_queue_hit[way];
+    assign lp_bypass_data   = lp_queue_data[lp_queue_slot[way]];
+    assign lp_bypass_poison = lp_queue_poison[lp_queue_slot[way]];
 
     for (genvar word = 0; word < Words; word++) begin : gen_decode
       dz_secded_dec #(

@@ -35,8 +35,9 @@ module dz_data_bank_queue #(
     input  logic                              lp_lookup_i,
     input  logic [ IdxBits-1:0]               lp_set_i,
     output logic [    Ways-1:0]               lp_hit_o,
-    output logic [    Ways-1:0][DataBits-1:0] lp_data_o,
-    output logic [    Ways-1:0][   Words-1:0] lp_poison_o,
+    output logic [    Ways-1:0][SlotBits-1:0] lp_slot_o,
+    output logic [ Entries-1:0][DataBits-1:0] slot_data_o,    // every entry, read by lp_slot_o
+    output logic [ Entries-1:0][   Words-1:0] slot_poison_o,
     // Main-pipe bypass, one way, results the next cycle
     input  logic                              mp_lookup_i,
     input  logic [ IdxBits-1:0]               mp_set_i,
@@ -249,24 +250,27 @@ module dz_data_bank_queue #(
   end
 
   // BYPASS DATA
-  word_t lp_word[Ways];
+  // The load pipe reads the word of each way outside, after its bank is chosen, so the
+  // per-way multiplexers are not repeated in every bank.
+  logic [SlotBits-1:0] mp_slot;
 
   always_comb begin
     for (int unsigned way = 0; way < Ways; way++) begin
-      logic [SlotBits-1:0] index;
       for (int unsigned index_bit = 0; index_bit < SlotBits; index_bit++) begin
-        index[index_bit] = plane_q[index_bit][way];
+        lp_slot_o[way][index_bit] = plane_q[index_bit][way];
       end
-      lp_word[way]     = word_q[index];
-      lp_hit_o[way]    = lp_hit_q[way];
-      lp_data_o[way]   = lp_word[way].data;
-      lp_poison_o[way] = lp_word[way].poison;
+    end
+    for (int unsigned slot = 0; slot < Entries; slot++) begin
+      slot_data_o[slot]   = word_q[slot].data;
+      slot_poison_o[slot] = word_q[slot].poison;
     end
   end
 
+  assign lp_hit_o    = lp_hit_q;
+  assign mp_slot     = lp_slot_o[mp_way_q];
   assign mp_hit_o    = mp_hit_q;
-  assign mp_data_o   = lp_word[mp_way_q].data;
-  assign mp_poison_o = lp_word[mp_way_q].poison;
+  assign mp_data_o   = word_q[mp_slot].data;
+  assign mp_poison_o = word_q[mp_slot].poison;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -138,6 +138,7 @@ module dz_sram_sp #(
       // Kept as a loop, because an unrolled fill of every RAM swamps the simulator build
       /* verilator unroll_disable */
       for (int unsigned word = 0; word < Depth; word++) begin
+        /* verilator unroll_disable */
         for (int unsigned chunk = 0; chunk < (Width + 31) / 32; chunk++) begin
           random_word = Width'({random_word, 32'($urandom)});
         end

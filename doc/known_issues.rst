@@ -17,8 +17,12 @@ Failing tests
      - a load (or an LR) returns the zeros of a CBO_ZERO of the same core that is younger than the load, so the load sees a later write of its own core. Not yet traced. ``top_long_phantom`` and ``top_b2_long_mix`` also have a load that returns a value older than one an earlier load of the line saw
    * - ``top_b4_long_mix``, ``top_b4_long_reset``
      - at the wide-core build a 16- or 32-byte load returns bytes older than a value that an earlier load of the same bytes returned. Not yet traced
-   * - ``top_long_errors``, ``top_b4_long_busy``, ``l2tb_rand_b1_s103``, ``l2tb_rand_reset_b1_s104``
-     - the ACE checker stops on a second transaction to a line that already has one outstanding from the same cache. The two L2 tests passed on the RTL of the middle of the session and fail after the last changes to the shared eviction, snoop and maintenance units were merged. The change that broke them is not yet found
+   * - ``top_long_errors``
+     - a device load returns bytes that only a failed device SC of the same core wrote, so the failed SC's write reached memory. The test got past its earlier ACE checker stop when RACKs were put in R-last order (see the ``top_b4_long_busy`` row), and this is the first failure after it. Not yet traced
+   * - ``top_long_mix_b``
+     - passed before RACKs were put in R-last order. With that timing change a load returns a value newer than one that a later load of the same core returned, the class of the ``top_long_phantom`` failures. Not yet traced
+   * - ``top_b4_long_busy``
+     - the ACE checker stopped on a second transaction to a line that already had one outstanding from the same cache. The cause found in ``top_long_errors`` and the two L2 random tests (RACKs sent in install order rather than in the order of the reads' last R beats, so the checker paired a RACK with the wrong read) is fixed, but this test has not been rerun at build 4 since
    * - ``top_b6_rand_c2``, ``top_b6_snoop_matrix``, ``top_b6_long_*``
      - the testbench at build 6 (16 ways, 128-byte lines, 32 MSHRs) still does not compile within the 12-minute build budget. The random fill of the SRAM models is no longer unrolled, which took the generated C++ from 198 MB to 43 MB, but the C++ compile still runs past the budget
    * - ``feat_ecc_poison``, ``feat_ecc_victim``, ``feat_flush_poison``, ``feat_ecc_scrub``
@@ -71,7 +75,6 @@ Not built or not measured
 - A load whose word is uncorrectable in a line that is not poisoned replays until its repair has run. The repair goes ahead of every main-pipe source except fill installs, but the specification gives no bound for that wait.
 - A posted store dropped on a poisoned way or set is logged as POISON but is not reported to the next fence.
 - The top-level monitor accepts, for any snoop whose CR follows an AW of its line, an answer from the line as it was before that write, without checking that the snoop came before AWVALID. With R errors on, stores that a failed fill may have dropped are counted as possibly dropped, which weakens the load checks of those runs. The store-merge-buffer-full and replay-queue-full cover points are read from a held-off store or load channel, which stands in for them.
-- The RTL has no assertion of one outstanding transaction per line. Only the testbench's ACE checker checks it.
 - ECC at the top level: errors are injected by a testbench backdoor into the behavioral SRAM models (see the verification notes). The random ECC tests cannot tell which injected flips a hit consumed, so they check that no error is returned as good data and count the reports per set, not per flip.
 - Timing: the RTL as finally merged has not been synthesized. The last whole-L1 ``make synth`` run, on RTL before the drain claim and the ECC repair operation, met 2.5 ns with +148 ps at the slow corner, without wires, and its tightest paths still start at the main tag RAM and end in the bank write queues and the data macro enables (``doc/timing.rst``). The data macro chip enable and address still follow the tag compare, and no path has been timed after placement.
 - Area: the snoop unit keeps one line of CD data per AC slot. With three line buffers, taken at dispatch, it is about 14,000 cells smaller, but ``top_rand_c2`` (seed 102) then fails with an SC that succeeds without its reservation. The cause is not diagnosed.

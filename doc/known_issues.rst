@@ -75,7 +75,7 @@ Not built or not measured
 - ECC at the top level: errors are injected by a testbench backdoor into the behavioral SRAM models (see the verification notes). The random ECC tests cannot tell which injected flips a hit consumed, so they check that no error is returned as good data and count the reports per set, not per flip.
 - Timing: the RTL as finally merged has not been synthesized. The last whole-L1 ``make synth`` run, on RTL before the drain claim and the ECC repair operation, met 2.5 ns with +148 ps at the slow corner, without wires, and its tightest paths still start at the main tag RAM and end in the bank write queues and the data macro enables (``doc/timing.rst``). The data macro chip enable and address still follow the tag compare, and no path has been timed after placement.
 - Area: the snoop unit keeps one line of CD data per AC slot. With three line buffers, taken at dispatch, it is about 14,000 cells smaller, but ``top_rand_c2`` (seed 102) then fails with an SC that succeeds without its reservation. The cause is not diagnosed.
-- Synthesis: the L2 default build does not synthesize. Yosys stops because the request array of the L2 replay queue (36 by 322 bits) is left to inference instead of sitting behind an SRAM wrapper.
+- Synthesis: the L2 default build has not been synthesized since the request array of the L2 replay queue was cut to the fields that the main pipe reads (tag, opcode and address, 36 by 58 bits at the default build), which keeps it under the 4,096 bits above which an array must sit behind an SRAM wrapper.
 - Layout: ``make pnr`` has not been run to completion for any block. The L1 default is about 263,000 cells, past the 40,000 at which units are laid out one by one. The MSHR file was routed with no router DRC violations, but its post-route timing was not reported. Units that take type parameters need build wrappers before the flow can take them, and the data array (about 61,000 cells) and store-merge buffer (about 43,000) must be split first.
 - CI time: one ``.ci/run`` took 51 minutes on the development machine with a second run beside it, against the aim of about half an hour. It has not been timed alone.
 - Line and branch coverage has not been measured (``make coverage`` was not run). Mutant rows 6, 11, 15, 19, 20 and 27 are held out of CI for want of a test that catches them (``doc/mutants.rst``).

@@ -12,6 +12,8 @@ module dz_pipe_l2_replay #(
     localparam int unsigned     Evicts       = Cfg.evict_entries,
     localparam int unsigned     EvictBits    = dz_pkg::dz_log2(Cfg.evict_entries),
     localparam int unsigned     ProbeBits    = dz_pkg::dz_log2(ProbeEntries),
+    localparam int unsigned     CoreTag      = Cfg.core_tag_bits,
+    localparam int unsigned     PaBits       = Cfg.pa_bits,
     localparam int unsigned     WaitBits     = 5
 ) (
     input logic clk_i,
@@ -112,10 +114,14 @@ module dz_pipe_l2_replay #(
   end
 
   // ENTRIES
+  // A waiting acquire keeps only the fields the main pipe reads (tag, opcode and address). The
+  // whole request, with its line of write data, would need an SRAM macro and a registered read.
   ent_state_e                 state_q    [Entries];
   logic       [          2:0] cond_q     [Entries];
   logic       [ WaitBits-1:0] wait_q     [Entries];
-  acq_t                       acq_q      [Entries];
+  logic       [  CoreTag-1:0] tag_q      [Entries];
+  dz_acq_op_e                 op_q       [Entries];
+  logic       [   PaBits-1:0] addr_q     [Entries];
   logic       [ PortBits-1:0] src_q      [Entries];
 
   logic       [  Entries-1:0] free_vec;
@@ -237,7 +243,16 @@ module dz_pipe_l2_replay #(
   assign issue_old     = ready_any;
   assign issue_new     = !ready_any && new_valid_q && free_any && port_ok_i[new_src_q];
   assign issue_valid_o = issue_old || issue_new;
-  assign issue_acq_o   = issue_old ? acq_q[ready_idx] : new_acq_q;
+  acq_t old_acq;
+
+  always_comb begin
+    old_acq      = '0;
+    old_acq.tag  = tag_q[ready_idx];
+    old_acq.op   = op_q[ready_idx];
+    old_acq.addr = addr_q[ready_idx];
+  end
+
+  assign issue_acq_o   = issue_old ? old_acq : new_acq_q;
   assign issue_src_o   = issue_old ? src_q[ready_idx] : new_src_q;
   assign issue_idx_o   = issue_old ? ready_idx : free_idx;
   assign new_take      = issue_new && issue_ready_i;
@@ -283,7 +298,9 @@ module dz_pipe_l2_replay #(
 
   always_ff @(posedge clk_i) begin
     if (issue_new && issue_ready_i) begin
-      acq_q[free_idx] <= new_acq_q;
+      tag_q[free_idx]  <= new_acq_q.tag;
+      op_q[free_idx]   <= new_acq_q.op;
+      addr_q[free_idx] <= new_acq_q.addr;
     end
   end
 

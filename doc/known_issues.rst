@@ -28,7 +28,7 @@ Failing tests
    * - ``top_b6_rand_c2``, ``top_b6_snoop_matrix``, ``top_b6_long_*``
      - the testbench at build 6 (16 ways, 128-byte lines, 32 MSHRs) still does not compile within the 12-minute build budget. The random fill of the SRAM models is no longer unrolled, which took the generated C++ from 198 MB to 43 MB, but the C++ compile still runs past the budget
    * - ``feat_ecc_rand_double``
-     - a line poisoned while SharedDirty answers a CleanInvalid with WasUnique and Error (seed 309, cache 3, line 0x100040), where the specification (Snoops) gives Error alone, because the line is held Shared. The test stops there, so its counts are not printed
+     - a line poisoned while SharedDirty answered a CleanInvalid with WasUnique and Error (seed 309, cache 3, line 0x100040), where the specification (Snoops) gives Error alone, because the line is held Shared. A poisoned Shared state now keeps that attribute and the snoop table's unit test (``pipe_snoop_resp``) passes, but this test has not been rerun with the top-level checker that knows poisoned lines
    * - ``feat_pf_stream``
      - the L1 prefetcher is not connected, so PF_EN has no effect and nothing is prefetched
    * - ``feat_regs``
@@ -74,6 +74,7 @@ Not built or not measured
 - A main-pipe access that reads an uncorrectable word is cancelled in stage 3 from the decoded data, and a repair's tag write and corrected-line write are chosen there too. This puts the data-RAM read and SECDED decode in front of the tag write enable, the MSHR command and the eviction allocation. ``make synth`` has not been run on it.
 - A load whose word is uncorrectable in a line that is not poisoned replays until its repair has run. The repair goes ahead of every main-pipe source except fill installs, but the specification gives no bound for that wait.
 - A posted store dropped on a poisoned way or set is logged as POISON but is not reported to the next fence.
+- A fill answered with PassDirty, IsShared and an error installs the line poisoned Unique, although other caches may hold it Shared. Only a repair keeps the Shared attribute of a line it poisons. The L2 has no poisoned Shared state at all.
 - The top-level monitor accepts, for any snoop whose CR follows an AW of its line, an answer from the line as it was before that write, without checking that the snoop came before AWVALID. With R errors on, stores that a failed fill may have dropped are counted as possibly dropped, which weakens the load checks of those runs. The store-merge-buffer-full and replay-queue-full cover points are read from a held-off store or load channel, which stands in for them.
 - ECC at the top level: errors are injected by a testbench backdoor into the behavioral SRAM models (see the verification notes). The random ECC tests cannot tell which injected flips a hit consumed, so they check that no error is returned as good data and count the reports per set, not per flip.
 - Timing: the RTL as finally merged has not been synthesized. The last whole-L1 ``make synth`` run, on RTL before the drain claim and the ECC repair operation, met 2.5 ns with +148 ps at the slow corner, without wires, and its tightest paths still start at the main tag RAM and end in the bank write queues and the data macro enables (``doc/timing.rst``). The data macro chip enable and address still follow the tag compare, and no path has been timed after placement.

@@ -455,8 +455,9 @@ module dz_ace_bypass #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wr_part_err_q <= '0;
-    end else if (b_valid_i && !PostedStores) begin
-      wr_part_err_q[b_order_i] <= b_entry.posted && (wr_part_err_q[b_order_i] || b_resp_i[1]);
+    end else if (b_valid_i) begin
+      wr_part_err_q[b_order_i] <= !PostedStores && b_entry.posted &&
+                                  (wr_part_err_q[b_order_i] || b_resp_i[1]);
     end
   end
 

@@ -24,6 +24,7 @@ rtl/tag/dz_tag_plru.sv
 rtl/tag/dz_tag_plru_tree.sv
 rtl/data/dz_data_bank_queue.sv
 rtl/data/dz_data_array.sv
+rtl/data/dz_data_scrub.sv
 rtl/mshr/dz_mshr_fill.sv
 rtl/mshr/dz_mshr_file.sv
 rtl/evict/dz_evict_buffer.sv
@@ -37,7 +38,9 @@ rtl/inner/dz_inner_probe.sv
 rtl/pipe/dz_pipe_snoop_resp.sv
 rtl/pipe/dz_pipe_l2_replay.sv
 rtl/pipe/dz_pipe_l2_snoop.sv
+rtl/pipe/dz_pipe_l2_flush.sv
 rtl/pipe/dz_pipe_l2_main_arb.sv
+rtl/pipe/dz_pipe_l2_main_repair.sv
 rtl/pipe/dz_pipe_l2_main_decide.sv
 rtl/pipe/dz_pipe_l2_main_commit.sv
 rtl/pipe/dz_pipe_l2_main.sv

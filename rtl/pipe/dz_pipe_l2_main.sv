@@ -8,9 +8,13 @@ module dz_pipe_l2_main #(
     localparam int unsigned     TreeBits     = (1 << WayBits) - 1,
     localparam int unsigned     SetBits      = dz_pkg::dz_index_bits(Cfg),
     localparam int unsigned     TagBits      = dz_pkg::dz_tag_bits(Cfg),
+    localparam int unsigned     TagSyndBits  = dz_pkg::dz_tag_word_bits(Cfg) -
+        dz_pkg::dz_tag_entry_bits(Cfg),
+    localparam int unsigned     PaBits       = Cfg.pa_bits,
     localparam int unsigned     LineAddr     = dz_pkg::dz_line_addr_bits(Cfg),
     localparam int unsigned     LineBits     = dz_pkg::dz_line_bits(Cfg),
     localparam int unsigned     LineWords    = LineBits / 64,
+    localparam int unsigned     WordIdxBits  = dz_pkg::dz_log2(LineWords),
     localparam int unsigned     Banks        = dz_pkg::dz_banks(Cfg),
     localparam int unsigned     Ports        = Cfg.inner_ports,
     localparam int unsigned     PortBits     = dz_pkg::dz_log2(Cfg.inner_ports),
@@ -28,6 +32,32 @@ module dz_pipe_l2_main #(
     input logic clk_i,
     input logic rst_ni,
     input logic init_active_i,
+    input logic ecc_correct_i,
+    // Repairs and the timed scrub
+    input logic rp_valid_i,
+    output logic rp_ready_o,
+    input logic [SetBits-1:0] rp_set_i,
+    input logic [WayBits-1:0] rp_way_i,
+    input logic rp_urgent_i,  // a demand repair waits
+    input logic [2:0] rp_source_i,
+    output logic [1:0] repair_valid_o,  // repairs posted by accesses that met an error
+    output logic [1:0][SetBits-1:0] repair_set_o,
+    output logic [1:0][WayBits-1:0] repair_way_o,
+    output logic [1:0][2:0] repair_source_o,
+    // Error events: tag or poison, and data
+    output logic [1:0] err_valid_o,
+    output logic [1:0][2:0] err_class_o,
+    output logic [1:0][2:0] err_source_o,
+    output logic [1:0][PaBits-1:0] err_addr_o,
+    output logic [1:0][15:0] err_syndrome_o,
+    // Whole-cache flush
+    input logic fl_valid_i,
+    output logic fl_ready_o,
+    input logic [SetBits-1:0] fl_set_i,
+    input logic [WayBits-1:0] fl_way_i,
+    input logic fl_invalidate_i,
+    output logic fl_done_o,
+    output logic fl_retry_o,
     // Fill installs
     input logic inst_valid_i,
     output logic inst_ready_o,
@@ -141,6 +171,8 @@ module dz_pipe_l2_main #(
     input dz_pkg::dz_state_e [Ways-1:0] tag_rd_state_i,
     input logic [Ways-1:0][DirBits-1:0] tag_rd_dir_i,
     input logic [Ways-1:0] tag_rd_ue_i,
+    input logic [Ways-1:0] tag_rd_ce_i,
+    input logic [Ways-1:0][TagSyndBits-1:0] tag_rd_syndrome_i,
     output logic tag_wr_en_o,
     output logic [SetBits-1:0] tag_wr_set_o,
     output logic [Ways-1:0] tag_wr_way_mask_o,
@@ -161,6 +193,7 @@ module dz_pipe_l2_main #(
     output logic [Banks-1:0] data_rd_bank_mask_o,
     input logic [LineBits-1:0] data_rd_data_i,
     input logic [LineWords-1:0] data_rd_poison_i,
+    input logic [LineWords-1:0][7:0] data_rd_syndrome_i,
     output logic data_wr_valid_o,
     output logic [SetBits-1:0] data_wr_set_o,
     output logic [WayBits-1:0] data_wr_way_o,
@@ -238,6 +271,8 @@ module dz_pipe_l2_main #(
     logic                has_data;
     logic                poison;
     logic                snoop_rule;  // merge: new state from the snoop that took the data
+    logic [2:0]          source;      // repair: error log source of its finder
+    logic                invalidate;  // flush: invalidate every line, not only dirty ones
   } op_t;
 
   // DECISION RECORD
@@ -289,6 +324,17 @@ module dz_pipe_l2_main #(
     logic                 rq_done;
     logic [2:0]           rq_cond;
     logic [WaitBits-1:0]  rq_wait;
+    logic                 fix;             // write the corrected line read by a repair
+    logic                 repair;          // post a repair of repair_way
+    logic [WayBits-1:0]   repair_way;
+    logic                 err_valid;       // tag or poison event
+    logic [2:0]           err_class;
+    logic [2:0]           err_source;
+    logic [7:0]           err_syndrome;
+    logic                 data_err_valid;  // data event of a repair
+    logic [2:0]           data_err_class;
+    logic [WordIdxBits-1:0] data_err_word;
+    logic [7:0]           data_err_syndrome;
   } decision_t;
 
   // STAGE SIGNALS
@@ -318,6 +364,10 @@ module dz_pipe_l2_main #(
   logic      [    Ports-1:0] credit_back;
   logic                      pd_free;
   logic                      late_busy;
+  logic                      s1_data_rd;
+  logic                      s3_data_rd;
+  logic      [ SetBits-1:0]  s3_data_rd_set;
+  logic      [ WayBits-1:0]  s3_data_rd_way;
 
   // STAGE 0: ARBITRATION
   dz_pipe_l2_main_arb #(
@@ -329,6 +379,17 @@ module dz_pipe_l2_main #(
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .init_active_i     (init_active_i),
+      .rp_valid_i        (rp_valid_i),
+      .rp_ready_o        (rp_ready_o),
+      .rp_set_i          (rp_set_i),
+      .rp_way_i          (rp_way_i),
+      .rp_urgent_i       (rp_urgent_i),
+      .rp_source_i       (rp_source_i),
+      .fl_valid_i        (fl_valid_i),
+      .fl_ready_o        (fl_ready_o),
+      .fl_set_i          (fl_set_i),
+      .fl_way_i          (fl_way_i),
+      .fl_invalidate_i   (fl_invalidate_i),
       .inst_valid_i      (inst_valid_i),
       .inst_ready_o      (inst_ready_o),
       .inst_idx_i        (inst_idx_i),
@@ -393,6 +454,12 @@ module dz_pipe_l2_main #(
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
       .init_active_i      (init_active_i),
+      .ecc_correct_i      (ecc_correct_i),
+      .s1_data_rd_o       (s1_data_rd),
+      .data_rd_poison_i   (data_rd_poison_i),
+      .data_rd_syndrome_i (data_rd_syndrome_i),
+      .tag_rd_ce_i        (tag_rd_ce_i),
+      .tag_rd_syndrome_i  (tag_rd_syndrome_i),
       .s1_valid_i         (s1_valid),
       .s1_op_i            (s1_op),
       .s2_valid_i         (s2_valid),
@@ -550,10 +617,21 @@ module dz_pipe_l2_main #(
       .plru_wr_en_o        (plru_wr_en_o),
       .plru_wr_set_o       (plru_wr_set_o),
       .plru_wr_bits_o      (plru_wr_bits_o),
-      .data_rd_en_o        (data_rd_en_o),
-      .data_rd_set_o       (data_rd_set_o),
-      .data_rd_way_o       (data_rd_way_o),
-      .data_rd_bank_mask_o (data_rd_bank_mask_o),
+      .data_rd_en_o        (s3_data_rd),
+      .data_rd_set_o       (s3_data_rd_set),
+      .data_rd_way_o       (s3_data_rd_way),
+      .data_rd_syndrome_i  (data_rd_syndrome_i),
+      .fl_done_o           (fl_done_o),
+      .fl_retry_o          (fl_retry_o),
+      .repair_valid_o      (repair_valid_o),
+      .repair_set_o        (repair_set_o),
+      .repair_way_o        (repair_way_o),
+      .repair_source_o     (repair_source_o),
+      .err_valid_o         (err_valid_o),
+      .err_class_o         (err_class_o),
+      .err_source_o        (err_source_o),
+      .err_addr_o          (err_addr_o),
+      .err_syndrome_o      (err_syndrome_o),
       .data_rd_data_i      (data_rd_data_i),
       .data_rd_poison_i    (data_rd_poison_i),
       .data_wr_valid_o     (data_wr_valid_o),
@@ -588,6 +666,14 @@ module dz_pipe_l2_main #(
 
   assign busy_o = s1_valid || s2_valid || s3_valid || late_busy;
 
+  // DATA READS
+  // A repair reads its way in stage 1, when stage 3 is empty. Every other read is issued in
+  // stage 3 once the tag compare has named the way.
+  assign data_rd_en_o        = s1_data_rd || s3_data_rd;
+  assign data_rd_set_o       = s1_data_rd ? s1_op.line[SetBits-1:0] : s3_data_rd_set;
+  assign data_rd_way_o       = s1_data_rd ? s1_op.way : s3_data_rd_way;
+  assign data_rd_bank_mask_o = '1;
+
   // ASSERTIONS
 `ifndef SYNTHESIS
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -596,6 +682,9 @@ module dz_pipe_l2_main #(
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) (gnt_valid_o & ~gnt_ready_i) == '0)
   else $error("dz_pipe_l2_main: grant handed over to a full grant queue");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(s1_data_rd && s3_data_rd))
+  else $error("dz_pipe_l2_main: repair read in stage 1 meets a stage-3 read");
 `endif
 
 endmodule

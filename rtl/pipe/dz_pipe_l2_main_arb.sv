@@ -20,6 +20,19 @@ module dz_pipe_l2_main_arb #(
     input logic clk_i,
     input logic rst_ni,
     input logic init_active_i,
+    // Repairs and the timed scrub
+    input logic rp_valid_i,
+    output logic rp_ready_o,
+    input logic [SetBits-1:0] rp_set_i,
+    input logic [WayBits-1:0] rp_way_i,
+    input logic rp_urgent_i,
+    input logic [2:0] rp_source_i,
+    // Whole-cache flush
+    input logic fl_valid_i,
+    output logic fl_ready_o,
+    input logic [SetBits-1:0] fl_set_i,
+    input logic [WayBits-1:0] fl_way_i,
+    input logic fl_invalidate_i,
     // Fill installs
     input logic inst_valid_i,
     output logic inst_ready_o,
@@ -188,6 +201,19 @@ module dz_pipe_l2_main_arb #(
 
   assign pd_ready_o = pd_merge_take || pd_direct_take;
 
+  // A repair or flush reads its line in stage 1, so it goes only when stage 3 will be empty. A
+  // waiting demand repair holds back everything but fill installs until it can go, so snoops
+  // and acquires do not keep it out.
+  logic rp_ok;
+  logic rp_hold;
+
+  assign rp_ok   = rp_valid_i && !init_active_i && !s2_valid_q && !set_busy(rp_set_i) && writer_ok;
+  assign rp_hold = rp_valid_i && rp_urgent_i && !init_active_i && !rp_ok;
+
+  logic fl_ok;
+
+  assign fl_ok = fl_valid_i && !init_active_i && !s2_valid_q && !set_busy(fl_set_i);
+
   // STAGE 0: ARBITRATION
   logic s0_valid;
   op_t  s0_op;
@@ -195,6 +221,8 @@ module dz_pipe_l2_main_arb #(
 
   always_comb begin
     inst_ready_o  = 1'b0;
+    rp_ready_o    = 1'b0;
+    fl_ready_o    = 1'b0;
     snp_ready_o   = 1'b0;
     pd_merge_take = 1'b0;
     put_ready_o   = '0;
@@ -216,6 +244,15 @@ module dz_pipe_l2_main_arb #(
       s0_op.acq_op          = waiter_op_q[inst_idx_i];
       s0_writes             = inst_writes;
       credit_take[inst_src] = 1'b1;
+    end else if (rp_ok && rp_urgent_i) begin
+      rp_ready_o   = 1'b1;
+      s0_op.kind   = OP_REPAIR;
+      s0_op.line   = LineAddr'(rp_set_i);
+      s0_op.way    = rp_way_i;
+      s0_op.source = rp_source_i;
+      s0_writes    = 1'b1;
+    end else if (rp_hold) begin
+      s0_valid = 1'b0;
     end else if (snp_ok) begin
       snp_ready_o = 1'b1;
       s0_op.kind  = OP_SNOOP;
@@ -250,6 +287,19 @@ module dz_pipe_l2_main_arb #(
       s0_op.tag = acq_i.tag;
       s0_op.acq_op = acq_i.op;
       credit_take[acq_src_i] = 1'b1;
+    end else if (fl_ok) begin
+      fl_ready_o       = 1'b1;
+      s0_op.kind       = OP_FLUSH;
+      s0_op.line       = LineAddr'(fl_set_i);
+      s0_op.way        = fl_way_i;
+      s0_op.invalidate = fl_invalidate_i;
+    end else if (rp_ok) begin
+      rp_ready_o   = 1'b1;
+      s0_op.kind   = OP_REPAIR;
+      s0_op.line   = LineAddr'(rp_set_i);
+      s0_op.way    = rp_way_i;
+      s0_op.source = rp_source_i;
+      s0_writes    = 1'b1;
     end else begin
       s0_valid = 1'b0;
     end

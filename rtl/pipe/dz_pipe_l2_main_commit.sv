@@ -12,6 +12,8 @@ module dz_pipe_l2_main_commit #(
     localparam int unsigned     LineAddr     = dz_pkg::dz_line_addr_bits(Cfg),
     localparam int unsigned     LineBits     = dz_pkg::dz_line_bits(Cfg),
     localparam int unsigned     LineWords    = LineBits / 64,
+    localparam int unsigned     PaBits       = Cfg.pa_bits,
+    localparam int unsigned     OffsetBits   = dz_pkg::dz_offset_bits(Cfg),
     localparam int unsigned     Banks        = dz_pkg::dz_banks(Cfg),
     localparam int unsigned     Ports        = Cfg.inner_ports,
     localparam int unsigned     PortBits     = dz_pkg::dz_log2(Cfg.inner_ports),
@@ -124,9 +126,9 @@ module dz_pipe_l2_main_commit #(
     output logic data_rd_en_o,
     output logic [SetBits-1:0] data_rd_set_o,
     output logic [WayBits-1:0] data_rd_way_o,
-    output logic [Banks-1:0] data_rd_bank_mask_o,
     input logic [LineBits-1:0] data_rd_data_i,
     input logic [LineWords-1:0] data_rd_poison_i,
+    input logic [LineWords-1:0][7:0] data_rd_syndrome_i,
     output logic data_wr_valid_o,
     output logic [SetBits-1:0] data_wr_set_o,
     output logic [WayBits-1:0] data_wr_way_o,
@@ -157,6 +159,19 @@ module dz_pipe_l2_main_commit #(
     // ACE master RACK
     output logic rack_push_o,
     output logic [LineAddr-1:0] rack_line_o,
+    // Outcome of a flush operation
+    output logic fl_done_o,
+    output logic fl_retry_o,
+    // Repairs posted by accesses, and error events
+    output logic [1:0] repair_valid_o,
+    output logic [1:0][SetBits-1:0] repair_set_o,
+    output logic [1:0][WayBits-1:0] repair_way_o,
+    output logic [1:0][2:0] repair_source_o,
+    output logic [1:0] err_valid_o,
+    output logic [1:0][2:0] err_class_o,
+    output logic [1:0][2:0] err_source_o,
+    output logic [1:0][PaBits-1:0] err_addr_o,
+    output logic [1:0][15:0] err_syndrome_o,
     // Activity of stages 4 and 5
     output logic busy_o
 );
@@ -180,6 +195,13 @@ module dz_pipe_l2_main_commit #(
   // STAGE 3: WRITES, TABLES, HIT-WAY READ
   decision_t                 s3_dec_q;
   logic      [EvictBits-1:0] s3_ev_idx_q;
+  logic      [ LineBits-1:0] fix_data_q;  // corrected line read by a repair
+
+  always_ff @(posedge clk_i) begin
+    if (s2_valid_i && s2_dec_i.fix) begin
+      fix_data_q <= data_rd_data_i;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -219,13 +241,12 @@ module dz_pipe_l2_main_commit #(
   assign data_rd_en_o = s3_valid_i && s3_dec_q.data_rd;
   assign data_rd_set_o = s3_set;
   assign data_rd_way_o = s3_dec_q.data_way;
-  assign data_rd_bank_mask_o = '1;
 
   assign data_wr_valid_o = s3_valid_i && s3_dec_q.data_wr;
   assign data_wr_set_o = s3_set;
   assign data_wr_way_o = (s3_op_i.kind == OP_INSTALL) ? s3_op_i.way : s3_dec_q.data_way;
   assign data_wr_bank_mask_o = '1;
-  assign data_wr_data_o = s3_dec_q.zero ? '0 : wdata_i;
+  assign data_wr_data_o = s3_dec_q.zero ? '0 : s3_dec_q.fix ? fix_data_q : wdata_i;
   assign data_wr_poison_o = (s3_dec_q.zero || !s3_op_i.poison) ? '0 : '1;
 
   // MSHR commands and waiters
@@ -434,6 +455,64 @@ module dz_pipe_l2_main_commit #(
       .rsp_cr_o        (snp_rsp_cr_o),
       .rsp_data_o      (snp_rsp_data_o)
   );
+
+  // REPAIRS AND ERROR EVENTS
+  // A grant or snoop whose line read finds an error posts a repair of its way. A victim's way
+  // is already given to its fill, so its read posts none.
+  logic                   s4_rd_q;
+  logic [  SetBits-1:0]   s4_rd_set_q;
+  logic [  WayBits-1:0]   s4_rd_way_q;
+  logic [          2:0]   s4_rd_source_q;
+  logic [LineWords-1:0]   s4_rd_ce;
+  logic [ LineAddr-1:0]   s3_err_line;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s4_rd_q        <= 1'b0;
+      s4_rd_set_q    <= '0;
+      s4_rd_way_q    <= '0;
+      s4_rd_source_q <= '0;
+    end else begin
+      s4_rd_q        <= s3_valid_i && s3_dec_q.data_rd && !s3_dec_q.victim;
+      s4_rd_set_q    <= s3_set;
+      s4_rd_way_q    <= s3_dec_q.data_way;
+      s4_rd_source_q <= s3_dec_q.err_source;
+    end
+  end
+
+  for (genvar word = 0; word < LineWords; word++) begin : gen_read_ce
+    assign s4_rd_ce[word] = data_rd_syndrome_i[word] != '0;
+  end
+
+  assign fl_done_o  = s3_valid_i && (s3_op_i.kind == OP_FLUSH);
+  assign fl_retry_o = s3_dec_q.retry;
+
+  assign repair_valid_o[0]  = s3_valid_i && s3_dec_q.repair;
+  assign repair_set_o[0]    = s3_set;
+  assign repair_way_o[0]    = s3_dec_q.repair_way;
+  assign repair_source_o[0] = s3_dec_q.err_source;
+  assign repair_valid_o[1]  = s4_rd_q && ((data_rd_poison_i != '0) || (s4_rd_ce != '0));
+  assign repair_set_o[1]    = s4_rd_set_q;
+  assign repair_way_o[1]    = s4_rd_way_q;
+  assign repair_source_o[1] = s4_rd_source_q;
+
+  // A repair names its line by the tag it read. The tag of a lost entry is unknown, so only the
+  // set is given.
+  assign s3_err_line = ((s3_op_i.kind == OP_REPAIR) || (s3_op_i.kind == OP_FLUSH)) ?
+                       {s3_dec_q.tag_value, s3_set} : s3_op_i.line;
+
+  always_comb begin
+    err_valid_o[0]    = s3_valid_i && s3_dec_q.err_valid;
+    err_class_o[0]    = s3_dec_q.err_class;
+    err_source_o[0]   = s3_dec_q.err_source;
+    err_addr_o[0]     = {s3_err_line, OffsetBits'(0)};
+    err_syndrome_o[0] = 16'(s3_dec_q.err_syndrome);
+    err_valid_o[1]    = s3_valid_i && s3_dec_q.data_err_valid;
+    err_class_o[1]    = s3_dec_q.data_err_class;
+    err_source_o[1]   = s3_dec_q.err_source;
+    err_addr_o[1]     = {s3_err_line, OffsetBits'(0)} | (PaBits'(s3_dec_q.data_err_word) << 3);
+    err_syndrome_o[1] = 16'(s3_dec_q.data_err_syndrome);
+  end
 
   // Victim to the eviction buffer; a clean victim is dropped when Evict messages are off
   assign ev_alloc_valid_o = s4_victim_q && (dz_state_dirty(s4_victim_state_q) || evict_notify_i);

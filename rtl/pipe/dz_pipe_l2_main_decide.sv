@@ -9,6 +9,9 @@ module dz_pipe_l2_main_decide #(
     localparam int unsigned     TreeBits     = (1 << WayBits) - 1,
     localparam int unsigned     SetBits      = dz_pkg::dz_index_bits(Cfg),
     localparam int unsigned     TagBits      = dz_pkg::dz_tag_bits(Cfg),
+    localparam int unsigned     TagSyndBits  = dz_pkg::dz_tag_word_bits(Cfg) -
+        dz_pkg::dz_tag_entry_bits(Cfg),
+    localparam int unsigned     LineWords    = dz_pkg::dz_line_bits(Cfg) / 64,
     localparam int unsigned     LineAddr     = dz_pkg::dz_line_addr_bits(Cfg),
     localparam int unsigned     Ports        = Cfg.inner_ports,
     localparam int unsigned     DirBits      = Cfg.inner_ports + 1,
@@ -23,6 +26,11 @@ module dz_pipe_l2_main_decide #(
     input logic clk_i,
     input logic rst_ni,
     input logic init_active_i,
+    input logic ecc_correct_i,
+    // Line read by a repair in stage 1, checked in stage 2
+    output logic s1_data_rd_o,
+    input logic [LineWords-1:0] data_rd_poison_i,
+    input logic [LineWords-1:0][7:0] data_rd_syndrome_i,
     // Operations in stages 1 and 2; each stage reads only part of the record
     input logic s1_valid_i,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -71,6 +79,8 @@ module dz_pipe_l2_main_decide #(
     input dz_pkg::dz_state_e [Ways-1:0] tag_rd_state_i,
     input logic [Ways-1:0][DirBits-1:0] tag_rd_dir_i,
     input logic [Ways-1:0] tag_rd_ue_i,
+    input logic [Ways-1:0] tag_rd_ce_i,
+    input logic [Ways-1:0][TagSyndBits-1:0] tag_rd_syndrome_i,
     output logic plru_rd_en_o,
     output logic [SetBits-1:0] plru_rd_set_o,
     input logic [TreeBits-1:0] plru_rd_bits_i,
@@ -127,6 +137,8 @@ module dz_pipe_l2_main_decide #(
   assign prb_busy_line_o  = '{s1_op_i.line, s2_op_i.line};
   assign prb_lk_owner_o   = SlotBits'(s1_op_i.idx);
   assign prb_lk_snoop_o   = s1_op_i.kind == OP_SNOOP;
+  assign s1_data_rd_o     = s1_valid_i &&
+                            ((s1_op_i.kind == OP_REPAIR) || (s1_op_i.kind == OP_FLUSH));
 
 
   logic                      s2_mshr_hit_q;
@@ -212,6 +224,7 @@ module dz_pipe_l2_main_decide #(
   dz_state_e [    Ways-1:0]              s2_states;
   logic      [    Ways-1:0][DirBits-1:0] s2_dirs;
   logic      [    Ways-1:0]              s2_ue;
+  logic      [    Ways-1:0]              s2_ce;
   logic      [TreeBits-1:0]              s2_plru;
 
   always_comb begin
@@ -221,16 +234,20 @@ module dz_pipe_l2_main_decide #(
         s2_states[way] = s2_byp_state_q;
         s2_dirs[way]   = s2_byp_dir_q;
         s2_ue[way]     = 1'b0;
+        s2_ce[way]     = 1'b0;
       end else begin
         s2_tags[way]   = tag_rd_tag_i[way];
         s2_states[way] = tag_rd_state_i[way];
         s2_dirs[way]   = tag_rd_dir_i[way];
         s2_ue[way]     = tag_rd_ue_i[way];
+        s2_ce[way]     = tag_rd_ce_i[way];
       end
       // Lines are all Invalid while the reset sweep runs
       if (init_active_i) begin
         s2_states[way] = DZ_STATE_I;
         s2_dirs[way]   = '0;
+        s2_ue[way]     = 1'b0;
+        s2_ce[way]     = 1'b0;
       end
     end
     s2_plru = s2_byp_plru_q ? s2_byp_plru_bits_q : plru_rd_bits_i;
@@ -246,9 +263,45 @@ module dz_pipe_l2_main_decide #(
   assign s2_tag = s2_op_i.line[LineAddr-1:SetBits];
 
   for (genvar way = 0; way < Ways; way++) begin : gen_compare
-    assign s2_hit_vec[way] = (s2_states[way] != DZ_STATE_I) && !s2_ue[way] &&
-                             (s2_tags[way] == s2_tag);
+    assign s2_hit_vec[way] = (s2_states[way] != DZ_STATE_I) &&
+                             (s2_states[way] != DZ_STATE_PT) && !s2_ue[way] &&
+                             (s2_tags[way] == s2_tag) && (s2_op_i.kind != OP_REPAIR) &&
+                             (s2_op_i.kind != OP_FLUSH);
   end
+
+  // TAG ERRORS IN THE SET
+  // An uncorrectable entry may hold the line asked for, so its set waits for the repair. A
+  // correctable one is used corrected and repaired.
+  logic [   Ways-1:0] s2_lost;
+  logic               s2_lost_any;
+  logic [WayBits-1:0] s2_ue_way;
+  logic               s2_ue_any;
+  logic [WayBits-1:0] s2_ce_way;
+  logic               s2_ce_any;
+
+  for (genvar way = 0; way < Ways; way++) begin : gen_lost
+    assign s2_lost[way] = (s2_states[way] == DZ_STATE_PT);
+  end
+
+  assign s2_lost_any = (s2_lost != '0);
+
+  dz_find_first #(
+      .N(Ways)
+  ) u_ue_way (
+      .in_i    (s2_ue),
+      .onehot_o(),
+      .index_o (s2_ue_way),
+      .valid_o (s2_ue_any)
+  );
+
+  dz_find_first #(
+      .N(Ways)
+  ) u_ce_way (
+      .in_i    (s2_ce),
+      .onehot_o(),
+      .index_o (s2_ce_way),
+      .valid_o (s2_ce_any)
+  );
 
   dz_find_first #(
       .N(Ways)
@@ -287,7 +340,8 @@ module dz_pipe_l2_main_decide #(
         s2_probe_busy[way] |= prb_ent_valid_i[entry] &&
                               (prb_ent_line_i[entry] == {s2_tags[way], s2_set});
       end
-      s2_avail[way]  = !s2_rsv_q[way] && (s2_states[way] != DZ_STATE_PD) && !s2_ue[way] &&
+      s2_avail[way]  = !s2_rsv_q[way] && (s2_states[way] != DZ_STATE_PD) &&
+                       (s2_states[way] != DZ_STATE_PT) && !s2_ue[way] &&
                        !s2_probe_busy[way];
       s2_unheld[way] = s2_avail[way] &&
                        ((s2_states[way] == DZ_STATE_I) || (s2_dirs[way][Ports-1:0] == '0));
@@ -324,7 +378,8 @@ module dz_pipe_l2_main_decide #(
   always_comb begin
     s2_all_poisoned = 1'b1;
     for (int unsigned way = 0; way < Ways; way++) begin
-      s2_all_poisoned &= (s2_states[way] == DZ_STATE_PD) || s2_ue[way];
+      s2_all_poisoned &= (s2_states[way] == DZ_STATE_PD) || (s2_states[way] == DZ_STATE_PT) ||
+                         s2_ue[way];
     end
   end
 
@@ -523,7 +578,45 @@ module dz_pipe_l2_main_decide #(
     dec.gnt_grant = grant;
     dec.gnt_track = 1'b1;
     dec.gnt_err   = (state == DZ_STATE_PD) ? DZ_ERR_ECC : DZ_ERR_NONE;
+    dec.err_valid = (state == DZ_STATE_PD);
+    dec.err_class = DZ_EC_POISON;
     return dec;
+  endfunction
+
+  // REPAIR AND FLUSH DECISIONS
+  decision_t s2_maint_dec;
+
+  dz_pipe_l2_main_repair #(
+      .Cfg       (Cfg),
+      .decision_t(decision_t)
+  ) u_repair (
+      .flush_i          (s2_op_i.kind == OP_FLUSH),
+      .way_i            (s2_op_i.way),
+      .invalidate_i     (s2_op_i.invalidate),
+      .source_i         (s2_op_i.source),
+      .tags_i           (s2_tags),
+      .states_i         (s2_states),
+      .dirs_i           (s2_dirs),
+      .ue_i             (s2_ue),
+      .ce_i             (s2_ce),
+      .reserved_i       (s2_rsv_q),
+      .probe_busy_i     (s2_probe_busy),
+      .tag_syndrome_i   (tag_rd_syndrome_i),
+      .data_poison_i    (data_rd_poison_i),
+      .data_syndrome_i  (data_rd_syndrome_i),
+      .ecc_correct_i    (ecc_correct_i),
+      .prb_ready_i      (prb_ready_i),
+      .ev_free_i        (s2_ev_free),
+      .dec_o            (s2_maint_dec)
+  );
+
+  // Error log source of an access
+  function automatic logic [2:0] op_source(dz_l2_op_e kind);
+    case (kind)
+      OP_SNOOP:   return DZ_ES_SNOOP;
+      OP_INSTALL: return DZ_ES_FILL;
+      default:    return DZ_ES_INNER;
+    endcase
   endfunction
 
   always_comb begin
@@ -537,6 +630,7 @@ module dz_pipe_l2_main_decide #(
     s2_dec.gnt_op    = DZ_GNT_DATA;
     s2_dec.gnt_grant = DZ_GRANT_SHARED;
     s2_dec.gnt_err   = DZ_ERR_NONE;
+    s2_dec.err_source = op_source(s2_op_i.kind);
     case (s2_op_i.kind)
       OP_INSTALL: begin
         s2_dec.rack     = 1'b1;
@@ -612,6 +706,8 @@ module dz_pipe_l2_main_decide #(
           s2_dec.snp_park     = 1'b1;
           s2_dec.snp_park_any = 1'b1;
         end else if (s2_hit) begin
+          s2_dec.err_valid = (s2_hit_state == DZ_STATE_PD);
+          s2_dec.err_class = DZ_EC_POISON;
           s2_dec.tag_wr    = (s2_snp_state != s2_hit_state) || (s2_dir_probe != '0);
           s2_dec.tag_way   = s2_hit_way;
           s2_dec.tag_state = s2_snp_state;
@@ -736,8 +832,10 @@ module dz_pipe_l2_main_decide #(
             s2_dec = grant_hit(s2_dec, s2_hit_way, s2_hit_state, s2_dir_data, s2_dir_grant);
             s2_dec.rq_done = 1'b1;
           end
-        end else if (s2_all_poisoned) begin
+        end else if (s2_all_poisoned || s2_lost_any) begin
           // The lost line may be the one asked for, and it may have been dirty
+          s2_dec.err_valid = 1'b1;
+          s2_dec.err_class = DZ_EC_POISON;
           s2_dec.rq_done   = 1'b1;
           s2_dec.grant     = 1'b1;
           s2_dec.gnt_op    = (s2_op_i.acq_op == DZ_ACQ_ZERO) ? DZ_GNT_ACK : DZ_GNT_DATA;
@@ -776,8 +874,25 @@ module dz_pipe_l2_main_decide #(
         end
       end
 
+      OP_REPAIR, OP_FLUSH: s2_dec = s2_maint_dec;
+
       default: s2_dec.rq_done = 1'b0;
     endcase
+
+    // An acquire or snoop that misses in a set with an uncorrectable tag entry waits for the
+    // repair of that way, because the way may hold its line. A correctable entry is repaired.
+    if (s2_ue_any && !s2_hit && ((s2_op_i.kind == OP_ACQ) || (s2_op_i.kind == OP_SNOOP)) &&
+        !((s2_op_i.kind == OP_ACQ) && (s2_dir_req == DZ_DIR_NONE))) begin
+      s2_dec            = '0;
+      s2_dec.retry      = 1'b1;
+      s2_dec.rq_cond    = DZ_RQ_READY;
+      s2_dec.repair     = 1'b1;
+      s2_dec.repair_way = s2_ue_way;
+      s2_dec.err_source = op_source(s2_op_i.kind);
+    end else if (s2_ce_any && (s2_op_i.kind != OP_REPAIR)) begin
+      s2_dec.repair     = 1'b1;
+      s2_dec.repair_way = s2_ce_way;
+    end
   end
 
 

@@ -47,6 +47,7 @@ module dz_l2_cache #(
   localparam int unsigned TreeBits = (1 << WayBits) - 1;
   localparam int unsigned SetBits = dz_index_bits(Cfg);
   localparam int unsigned TagBits = dz_tag_bits(Cfg);
+  localparam int unsigned TagSyndBits = dz_tag_word_bits(Cfg) - dz_tag_entry_bits(Cfg);
   localparam int unsigned LineAddr = dz_line_addr_bits(Cfg);
   localparam int unsigned LineBits = dz_line_bits(Cfg);
   localparam int unsigned LineWords = LineBits / 64;
@@ -69,7 +70,7 @@ module dz_l2_cache #(
   localparam int unsigned UnackedDepth = 8;
   localparam int unsigned GntDepth = 4;
   localparam int unsigned WaitBits = 5;
-  localparam int unsigned NumErrors = 2;
+  localparam int unsigned NumErrors = 6;
   localparam int unsigned OwnerBits = SlotBits;
 
   // RESET
@@ -84,9 +85,15 @@ module dz_l2_cache #(
   );
 
   // CONTROL REGISTERS
-  logic evict_notify;
-  logic init_done;
-  logic init_active;
+  logic        evict_notify;
+  logic        init_done;
+  logic        init_active;
+  logic        scrub_enable;
+  logic        ecc_correct;
+  logic [23:0] scrub_interval;
+  logic        flush_start;
+  logic        flush_invalidate;
+  logic        flush_busy;
 
   logic [NumErrors-1:0]             err_valid;
   logic [NumErrors-1:0][2:0]        err_class;
@@ -117,18 +124,18 @@ module dz_l2_cache #(
       .apb_req_i            (apb_req_i),
       .apb_rsp_o            (apb_rsp),
       .prefetch_enable_o    (),
-      .scrub_enable_o       (),
-      .ecc_correct_enable_o (),
+      .scrub_enable_o       (scrub_enable),
+      .ecc_correct_enable_o (ecc_correct),
       .evict_notify_enable_o(evict_notify),
-      .scrub_interval_o     (),
+      .scrub_interval_o     (scrub_interval),
       .pf_streams_o         (),
       .pf_degree_o          (),
       .pf_distance_o        (),
       .lr_window_o          (),
-      .flush_start_o        (),
-      .flush_invalidate_o   (),
+      .flush_start_o        (flush_start),
+      .flush_invalidate_o   (flush_invalidate),
       .init_done_i          (init_done),
-      .flush_busy_i         (1'b0),
+      .flush_busy_i         (flush_busy),
       .err_valid_i          (err_valid),
       .err_class_i          (err_class),
       .err_source_i         (err_source),
@@ -164,6 +171,8 @@ module dz_l2_cache #(
   dz_state_e [Ways-1:0]         tag_rd_state;
   logic [Ways-1:0][DirBits-1:0] tag_rd_dir;
   logic [Ways-1:0]              tag_rd_ue;
+  logic [Ways-1:0]              tag_rd_ce;
+  logic [Ways-1:0][TagSyndBits-1:0] tag_rd_syndrome;
   logic                         mp_tag_wr_en;
   logic [SetBits-1:0]           mp_tag_wr_set;
   logic [Ways-1:0]              mp_tag_wr_mask;
@@ -181,9 +190,9 @@ module dz_l2_cache #(
       .rd_tag_o     (tag_rd_tag),
       .rd_state_o   (tag_rd_state),
       .rd_dir_o     (tag_rd_dir),
-      .rd_ce_o      (),
+      .rd_ce_o      (tag_rd_ce),
       .rd_ue_o      (tag_rd_ue),
-      .rd_syndrome_o(),
+      .rd_syndrome_o(tag_rd_syndrome),
       .wr_en_i      (init_active || mp_tag_wr_en),
       .wr_set_i     (init_active ? init_set_q : mp_tag_wr_set),
       .wr_way_mask_i(init_active ? '1 : mp_tag_wr_mask),
@@ -220,6 +229,7 @@ module dz_l2_cache #(
   logic [Banks-1:0]               mp_rd_banks;
   logic [Banks-1:0][WordBits-1:0] mp_rd_data;
   logic [Banks-1:0][EccWords-1:0] mp_rd_poison;
+  logic [Banks-1:0][EccWords-1:0][7:0] mp_rd_syndrome;
   logic [Banks-1:0]               mp_rd_ue;
   logic                           mp_wr_valid;
   logic [SetBits-1:0]             mp_wr_set;
@@ -259,7 +269,7 @@ module dz_l2_cache #(
       .mp_rd_ce_o       (),
       .mp_rd_ue_o       (mp_rd_ue),
       .mp_rd_poison_o   (mp_rd_poison),
-      .mp_rd_syndrome_o (),
+      .mp_rd_syndrome_o (mp_rd_syndrome),
       .mp_wr_valid_i    (mp_wr_valid),
       .mp_wr_set_i      (mp_wr_set),
       .mp_wr_way_i      (mp_wr_way),
@@ -995,6 +1005,72 @@ module dz_l2_cache #(
       .empty_o           ()
   );
 
+  // REPAIRS AND SCRUB
+  logic                              rp_valid;
+  logic                              rp_ready;
+  logic [SetBits-1:0]                rp_set;
+  logic [WayBits-1:0]                rp_way;
+  logic                              rp_urgent;
+  logic [2:0]                        rp_source;
+  logic [1:0]                        repair_valid;
+  logic [1:0][SetBits-1:0]           repair_set;
+  logic [1:0][WayBits-1:0]           repair_way;
+  logic [1:0][2:0]                   repair_source;
+  logic [1:0]                        mp_err_valid;
+  logic [1:0][2:0]                   mp_err_class;
+  logic [1:0][2:0]                   mp_err_source;
+  logic [1:0][PaBits-1:0]            mp_err_addr;
+  logic [1:0][15:0]                  mp_err_syndrome;
+
+  dz_data_scrub #(
+      .Cfg(Cfg)
+  ) u_scrub (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .enable_i       (scrub_enable),
+      .interval_i     (scrub_interval),
+      .repair_valid_i (repair_valid),
+      .repair_set_i   (repair_set),
+      .repair_way_i   (repair_way),
+      .repair_source_i(repair_source),
+      .req_valid_o    (rp_valid),
+      .req_ready_i    (rp_ready),
+      .req_set_o      (rp_set),
+      .req_way_o      (rp_way),
+      .req_demand_o   (),
+      .req_urgent_o   (rp_urgent),
+      .req_source_o   (rp_source)
+  );
+
+  // WHOLE-CACHE FLUSH
+  logic               fl_valid;
+  logic               fl_ready;
+  logic [SetBits-1:0] fl_set;
+  logic [WayBits-1:0] fl_way;
+  logic               fl_invalidate;
+  logic               fl_done;
+  logic               fl_retry;
+
+  dz_pipe_l2_flush #(
+      .Cfg(Cfg)
+  ) u_flush (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .start_i         (flush_start),
+      .invalidate_i    (flush_invalidate),
+      .busy_o          (flush_busy),
+      .req_valid_o     (fl_valid),
+      .req_ready_i     (fl_ready),
+      .req_set_o       (fl_set),
+      .req_way_o       (fl_way),
+      .req_invalidate_o(fl_invalidate),
+      .done_valid_i    (fl_done),
+      .done_retry_i    (fl_retry),
+      .ev_valid_i      (ev_valid),
+      .ev_done_valid_i (ev_done_valid),
+      .ev_done_idx_i   (ev_done_idx)
+  );
+
   // MAIN PIPE
   dz_pipe_l2_main #(
       .Cfg         (Cfg),
@@ -1004,6 +1080,29 @@ module dz_l2_cache #(
       .clk_i              (clk_i),
       .rst_ni             (rst_n),
       .init_active_i      (init_active),
+      .ecc_correct_i      (ecc_correct),
+      .rp_valid_i         (rp_valid),
+      .rp_ready_o         (rp_ready),
+      .rp_set_i           (rp_set),
+      .rp_way_i           (rp_way),
+      .rp_urgent_i        (rp_urgent),
+      .rp_source_i        (rp_source),
+      .fl_valid_i         (fl_valid),
+      .fl_ready_o         (fl_ready),
+      .fl_set_i           (fl_set),
+      .fl_way_i           (fl_way),
+      .fl_invalidate_i    (fl_invalidate),
+      .fl_done_o          (fl_done),
+      .fl_retry_o         (fl_retry),
+      .repair_valid_o     (repair_valid),
+      .repair_set_o       (repair_set),
+      .repair_way_o       (repair_way),
+      .repair_source_o    (repair_source),
+      .err_valid_o        (mp_err_valid),
+      .err_class_o        (mp_err_class),
+      .err_source_o       (mp_err_source),
+      .err_addr_o         (mp_err_addr),
+      .err_syndrome_o     (mp_err_syndrome),
       .inst_valid_i       (inst_valid),
       .inst_ready_o       (inst_ready),
       .inst_idx_i         (inst_idx),
@@ -1106,6 +1205,8 @@ module dz_l2_cache #(
       .tag_rd_state_i     (tag_rd_state),
       .tag_rd_dir_i       (tag_rd_dir),
       .tag_rd_ue_i        (tag_rd_ue),
+      .tag_rd_ce_i        (tag_rd_ce),
+      .tag_rd_syndrome_i  (tag_rd_syndrome),
       .tag_wr_en_o        (mp_tag_wr_en),
       .tag_wr_set_o       (mp_tag_wr_set),
       .tag_wr_way_mask_o  (mp_tag_wr_mask),
@@ -1124,6 +1225,7 @@ module dz_l2_cache #(
       .data_rd_bank_mask_o(mp_rd_banks),
       .data_rd_data_i     (mp_rd_data),
       .data_rd_poison_i   (mp_rd_poison),
+      .data_rd_syndrome_i (mp_rd_syndrome),
       .data_wr_valid_o    (mp_wr_valid),
       .data_wr_set_o      (mp_wr_set),
       .data_wr_way_o      (mp_wr_way),
@@ -1199,9 +1301,17 @@ module dz_l2_cache #(
     err_class[1]  = 3'd5;
     err_source[1] = 3'd5;
     err_addr[1]   = {ev_done_line, OffsetZero[dz_offset_bits(Cfg)-1:0]};
+
+    for (int unsigned index = 0; index < 2; index++) begin
+      err_valid[4+index]    = mp_err_valid[index];
+      err_class[4+index]    = mp_err_class[index];
+      err_source[4+index]   = mp_err_source[index];
+      err_addr[4+index]     = mp_err_addr[index];
+      err_syndrome[4+index] = mp_err_syndrome[index];
+    end
   end
 
-  // Data errors seen on main-pipe reads are reported with the grant or snoop that carries them
+  // Errors seen on main-pipe reads are logged by the repair that the read posts
   logic unused_ue;
 
   assign unused_ue = ^mp_rd_ue;

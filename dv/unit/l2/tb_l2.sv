@@ -55,7 +55,9 @@ module tb_l2 #(
   logic                     tlbm_valid;
   logic                     irq;
 
-  assign apb_req = '0;
+  t_apb_req_t               apb_q = '0;
+
+  assign apb_req = apb_q;
 
   dz_l2_cache #(
       .Cfg        (Cfg),
@@ -105,12 +107,23 @@ module tb_l2 #(
   int unsigned RandOps = 100;
   int unsigned Snoops  = 0;
 
+  // Reliability: scrub interval (0 leaves the scrubber off), single-bit flips in the pool sets
+  // during the random phase, whole-cache flushes, and a double-bit flip of an idle tag entry
+  int unsigned ScrubInterval = 0;
+  int unsigned Flips = 0;
+  bit          Flushes = 1'b0;
+  bit          TagDouble = 1'b0;
+
   // Snoop types sent: read snoops, and with +clean_snoops also CleanShared and CleanInvalid
   logic [3:0] snoop_kinds[$];
 
   initial begin
     void'($value$plusargs("rand_ops=%d", RandOps));
     void'($value$plusargs("snoops=%d", Snoops));
+    void'($value$plusargs("scrub_interval=%d", ScrubInterval));
+    void'($value$plusargs("flips=%d", Flips));
+    Flushes   = $test$plusargs("flush");
+    TagDouble = $test$plusargs("tag_double");
     snoop_kinds = '{AcSnoopReadUnique, AcSnoopReadShared, AcSnoopReadOnce};
     if ($test$plusargs("clean_snoops")) begin
       snoop_kinds.push_back(AcSnoopCleanShared);
@@ -417,6 +430,122 @@ module tb_l2 #(
     end
   end
 
+  // APB
+  localparam logic [11:0] RegCtrl = 12'h000;
+  localparam logic [11:0] RegStatus = 12'h004;
+  localparam logic [11:0] RegFlush = 12'h008;
+  localparam logic [11:0] RegErrStatus = 12'h010;
+  localparam logic [11:0] RegCeCount = 12'h024;
+  localparam logic [11:0] RegScrubInterval = 12'h028;
+  localparam logic [31:0] CtrlReset = 32'h0000_7A18;
+  localparam logic [31:0] CtrlScrubEn = 32'h0000_0004;
+
+  // One transfer, driven and sampled at falling edges
+  task automatic apb_access(bit write, logic [11:0] addr, logic [31:0] wdata,
+                            output logic [31:0] rdata);
+    longint limit;
+    @(negedge clk);
+    apb_q        = '0;
+    apb_q.psel   = 1'b1;
+    apb_q.paddr  = addr;
+    apb_q.pwrite = write;
+    apb_q.pwdata = wdata;
+    apb_q.pstrb  = '1;
+    @(negedge clk);
+    apb_q.penable = 1'b1;
+    limit = cycle + 100;
+    while (1) begin
+      #1;
+      if (apb_rsp.pready) break;
+      if (cycle > limit) begin
+        fail($sformatf("APB access to 0x%0h not answered", addr));
+        break;
+      end
+      @(negedge clk);
+    end
+    rdata = apb_rsp.prdata;
+    @(negedge clk);
+    apb_q = '0;
+  endtask
+
+  task automatic apb_write(logic [11:0] addr, logic [31:0] wdata);
+    logic [31:0] unused;
+    apb_access(1'b1, addr, wdata, unused);
+  endtask
+
+  task automatic apb_read(logic [11:0] addr, output logic [31:0] rdata);
+    apb_access(1'b0, addr, '0, rdata);
+  endtask
+
+  // Whole-cache flush, waited for
+  task automatic flush(bit invalidate);
+    logic [31:0] status;
+    longint limit;
+    apb_write(RegFlush, {30'd0, invalidate, 1'b1});
+    limit = cycle + 64 * Cfg.sets * Cfg.ways + 20000;
+    status = '1;
+    while (status[1]) begin
+      apb_read(RegStatus, status);
+      if (cycle > limit) begin
+        fail("whole-cache flush did not complete");
+        break;
+      end
+    end
+    $display("flush with INVALIDATE %0d done at cycle %0d", invalidate, cycle);
+  endtask
+
+  // ERROR INJECTION
+  // Bit flips in the behavioral RAMs of the pool sets: one bit of a data or tag word of a line
+  // the L2 may hold. Set, way, bank and bits are chosen by the caller.
+  int unsigned inj_set;
+  int unsigned inj_way;
+  int unsigned inj_bank;
+  int unsigned inj_bit[2];
+  int unsigned inj_bits;
+  bit          inj_tag;
+  event        inj_event;
+  int unsigned injected = 0;
+
+  for (genvar way = 0; way < Cfg.ways; way++) begin : gen_inject
+    always @(inj_event) begin
+      if (inj_way == way && inj_tag) begin
+        for (int unsigned n = 0; n < inj_bits; n++) begin
+          u_dut.u_tag.gen_way[way].u_ram.gen_flops.storage[inj_set][inj_bit[n]] ^= 1'b1;
+        end
+      end
+    end
+    for (genvar bank = 0; bank < Beats; bank++) begin : gen_bank
+      always @(inj_event) begin
+        if (inj_way == way && !inj_tag && inj_bank == bank) begin
+          for (int unsigned n = 0; n < inj_bits; n++) begin
+            u_dut.u_data.gen_bank[bank].gen_way[way].u_ram.gen_flops.storage[inj_set][inj_bit[n]]
+                ^= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  task automatic inject(bit tag, int unsigned set, int unsigned way, int unsigned bits);
+    int unsigned width;
+    @(negedge clk);
+    width    = tag ? $bits(u_dut.u_tag.gen_way[0].u_ram.gen_flops.storage[0]) :
+                     $bits(u_dut.u_data.gen_bank[0].gen_way[0].u_ram.gen_flops.storage[0]);
+    inj_tag  = tag;
+    inj_set  = set;
+    inj_way  = way;
+    inj_bank = $urandom_range(Beats - 1);
+    inj_bits = bits;
+    inj_bit[0] = $urandom_range(width - 1);
+    inj_bit[1] = (inj_bit[0] + 1 + $urandom_range(width - 2)) % width;
+    ->inj_event;
+    injected++;
+    if (verbose) begin
+      $display("[tb] %0d: flip %0d bit(s) of %s set %0d way %0d", cycle, bits,
+               tag ? "tag" : "data", set, way);
+    end
+  endtask
+
   // MAIN SEQUENCE
   task automatic wait_idle(int unsigned port);
     longint limit;
@@ -518,6 +647,11 @@ module tb_l2 #(
       end
     end
 
+    if (ScrubInterval != 0) begin
+      apb_write(RegScrubInterval, ScrubInterval);
+      apb_write(RegCtrl, CtrlReset | CtrlScrubEn);
+    end
+
     // Miss, then a hit from the same L1 after its PutClean
     directed(0, DZ_ACQ_GET_SHARED, pool[0]);
     $display("GetShared miss: first grant beat %0d cycles after the request", last_latency[0]);
@@ -607,8 +741,20 @@ module tb_l2 #(
                              snoop_kinds[$urandom_range(snoop_kinds.size() - 1)]);
         end
       end
+      begin
+        for (int unsigned n = 0; n < Flips; n++) begin
+          settle($urandom_range(300, 100));
+          inject($urandom_range(1) == 1, ($urandom_range(1) == 0) ? 5 : 9,
+                 $urandom_range(Cfg.ways - 1), 1);
+        end
+      end
     join_none
-    deadline = cycle + 400 * RandOps + 20000;
+    if (Flushes) begin
+      fork
+        flush(1'b1);
+      join_none
+    end
+    deadline = cycle + 400 * RandOps + 20000 + (Flushes ? 64 * Cfg.sets * Cfg.ways : 0);
     while (1) begin
       bit all_done;
       all_done = 1'b1;
@@ -629,6 +775,11 @@ module tb_l2 #(
       @(posedge clk);
     end
     run_random = 1'b0;
+    wait fork;
+
+    // A flush that keeps lines, with L1 copies still out, and a lost tag for it to free
+    if (TagDouble) inject(1'b1, 20, 0, 2);
+    if (Flushes) flush(1'b0);
 
     // Final image: every line read back through one L1 against the reference
     if (errors == 0) begin
@@ -645,6 +796,28 @@ module tb_l2 #(
     settle(200);
     if (!u_ic.idle()) fail("interconnect not idle at the end");
     errors += u_ic.final_check();
+
+    // Error log: corrected flips only, and the lost tag when there is one
+    if (ScrubInterval != 0 || Flips != 0 || Flushes) begin
+      logic [31:0] err_status;
+      logic [31:0] ce_count;
+      logic [31:0] expected;
+      apb_read(RegErrStatus, err_status);
+      apb_read(RegCeCount, ce_count);
+      $display("error log: ERR_STATUS 0x%0h, CE_COUNT %0d, %0d flips injected", err_status,
+               ce_count, injected);
+      expected = TagDouble ? 32'h48 : 32'h0;  // UE_TAG, and POISON when the flush frees it
+      if ((err_status & ~32'h85) != expected) begin
+        fail($sformatf("ERR_STATUS 0x%0h, expected 0x%0h besides CE and OVERFLOW bits",
+                       err_status, expected));
+      end
+      if (Flips != 0 && (err_status[0] || err_status[2]) != (ce_count != 0)) begin
+        fail("CE_COUNT does not match the correctable bits of ERR_STATUS");
+      end
+      if (Flips != 0 && Flushes && ce_count == 0) begin
+        fail("no correctable error logged after the flips and a flush that reads every line");
+      end
+    end
 
     if (errors == 0) begin
       $display("PASS tb_l2 build %0d: %0d and %0d grants", Build, grants[0], grants[Ports-1]);

@@ -61,8 +61,8 @@ Not built or not measured
 - L2 snoops: a poisoned probe answer is tested only for ReadUnique (``l2_smoke_*``, Error and PassDirty on CR, memory not written). No test makes an L2 line uncorrectable under a snoop, and no test sends a poisoned answer to a snoop that keeps the line, so those outcomes are checked only by reading. No test fills the probe table so that a snoop waits for room. A snoop that meets an acquire's or a victim's probe job of its line waits for it, which the random snoop tests reach, but no test counts how often.
 - L2 reliability: the repair, the scrubber and the whole-cache flush are tested by ``l2_ecc_flush_*`` only, with single-bit flips in busy sets, one double-bit flip of an idle tag entry and both flush modes. No test makes an L2 data word uncorrectable, so the poisoning of a dirty line, the invalidation of a clean one, the probe of its L1 copies before that, and the wait of a flush for a repair are checked only by reading. ``CTRL.ECC_CORR_EN`` clear is not tested in the L2.
 - L2 victims: an acquire's victim is read in stage 3, after its tag has been written Invalid and its way given to the fill, so a victim read that finds an uncorrectable word cannot be undone. The eviction buffer then gets poisoned words for a write, which its assertion rejects, and in a build without assertions the words would be written with their byte strobes off (memory keeps its older data for them). The scrubber narrows the window, but only a victim read in stage 1 or a cancellable allocation would close it.
-- L2 grants: an acquire whose line has an uncorrectable word is granted with ``DZ_ERR_ECC`` at once, where the L1 rule would wait for the repair and refetch a clean line. The directory records the L1 as a holder of the errored grant.
-- L2 flush: with INVALIDATE 0 a dirty line leaves with WriteBack and is invalidated, instead of being written with WriteClean and kept, because the L2 has no WriteClean entry that keeps its line yet. The walk issues one operation at a time (about 5 cycles per set and way). CBOs from the inner port do not wait for a running flush.
+- L2 grants: an acquire whose line has an uncorrectable word is granted with ``DZ_ERR_ECC`` at once, as the specification states for the L2, where the L1 rule waits for the repair, refetches a clean line and answers without an error. The directory records the L1 as a holder of the errored grant, so the repair probes it before it invalidates the line.
+- L2 flush: with INVALIDATE 0 the specification's WriteClean with the line kept is not built, because the L2 has no eviction entry that keeps its line until the B yet. An L1 that may hold the line Unique is probed to Shared instead of clean, and a dirty line then leaves with WriteBack and is invalidated, after its L1 copies are probed with invalidate. No data is lost, but the line leaves the L2 and the L1s, and the ACE write is a WriteBack. The walk issues one operation at a time (about 5 cycles per set and way). CBOs from the inner port do not wait for a running flush.
 - L2 Puts and probe answers that miss are dropped, also when the set has an uncorrectable tag entry that may hold their line. Reads of a poisoned line post a repair that finds nothing to do.
 - L2 acquires: no test makes every way of a set poisoned, so the ``DZ_ERR_ECC`` answer for that set is checked only by reading. The acquire queue's wake-ups are checked by the unit tests ``l2_replay_*`` only, because the L2 tests keep one acquire per L1 in flight and never run out of MSHRs or ways.
 - L1: the prefetcher is built as a unit but not connected as a main-pipe source. With it connected and enabled, random runs failed, so it was left out. A store-merge entry that covers the whole line is drained by ReadUnique or CleanUnique and a read-modify-write, not by MakeUnique as the specification's table of issued transactions states (only CBO_ZERO uses MakeUnique).

@@ -55,7 +55,7 @@ What works today, in the L1 variant, as exercised by the tests in `dv/`:
 - The APB register block, with the whole-cache flush by set and way.
 - The default and the L1 corner builds run the random suite, short runs and runs of 20,000 core operations, with the failures listed in the known issues.
 
-The L2 variant runs GetShared, GetUnique and Upgrade, Puts, L2 victims and ACE snoops. A snoop probes the L1s in the cycle after its AC handshake, in parallel with the lookup, and probes again an L1 granted the line since. A freed MSHR wakes one waiting acquire. CBOs and NC accesses from the inner port, ECC repair and logging, the scrubber, the flush and the prefetcher are not built in the L2 yet. Open failures and missing features are listed in `doc/known_issues.rst`.
+The L2 variant runs GetShared, GetUnique and Upgrade, Puts, L2 victims and ACE snoops. A snoop probes the L1s in the cycle after its AC handshake, in parallel with the lookup, and probes again an L1 granted the line since. A freed MSHR wakes one waiting acquire. Tag and data errors are repaired by a main-pipe operation that the accesses and the background scrubber post, and each is logged with its class, source, address and syndrome. The whole-cache flush by set and way probes the L1s first. CBOs and NC accesses from the inner port and the prefetcher are not built in the L2 yet, and the flush with INVALIDATE 0 writes dirty lines back and invalidates them instead of keeping them. Open failures and missing features are listed in `doc/known_issues.rst`.
 
 ## Measured results
 

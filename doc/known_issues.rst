@@ -19,8 +19,8 @@ Failing tests
      - at the wide-core build a 16- or 32-byte load returns bytes older than a value that an earlier load of the same bytes returned. Not yet traced
    * - ``top_long_errors``, ``top_b4_long_busy``
      - the ACE checker stops on a second transaction to a line that already has one outstanding from the same cache. Not yet traced
-   * - ``l2tb_rand_b1_s103``, ``l2tb_rand_reset_b1_s104``, ``l2tb_ecc_single_b1``
-     - the ACE checker stops on a second transaction to a line. In the first two the L2 held the line Shared and issued CleanUnique, a CleanInvalid snoop took the copy, and the ReadUnique that fetches the lost line went out on AR before the RACK of the CleanUnique, against the rule that an AR to a line waits for the RACK of the previous read of it. ``l2tb_ecc_single_b1`` stops on the same check and has not been traced
+   * - ``l2tb_rand_b1_s103``, ``l2tb_rand_reset_b1_s104``
+     - the ACE checker stops on a second transaction to a line. The L2 held the line Shared and issued CleanUnique, a CleanInvalid snoop took the copy, and the ReadUnique that fetches the lost line went out on AR before the RACK of the CleanUnique, against the rule that an AR to a line waits for the RACK of the previous read of it.
    * - ``top_b6_rand_c2``, ``top_b6_snoop_matrix``, ``top_b6_long_*``
      - the testbench at build 6 (16 ways, 128-byte lines, 32 MSHRs) still does not compile within the 12-minute build budget. The random fill of the SRAM models is no longer unrolled, which took the generated C++ from 198 MB to 43 MB, but the C++ compile still runs past the budget
    * - ``feat_ecc_poison``, ``feat_ecc_victim``, ``feat_flush_poison``, ``feat_ecc_scrub``
@@ -43,8 +43,10 @@ Failing tests
      - at build 3 the test pool overlapped the NC and device regions of the testbench, whose random fill overwrote pool lines in memory behind the versions. The regions have been moved, and the tests have not been rerun since
    * - ``l2tb_cbo_b1``, ``l2tb_rand_full_b1_s105``, ``l2tb_rand_full_b5_s505``
      - CBO requests on the inner port are answered with ``DZ_ERR_BUS`` (not built)
-   * - ``l2tb_ecc_double_b1``, ``l2tb_ecc_scrub_b1``, ``l2tb_ecc_set_poisoned_b1``, ``l2tb_flush_b1``
-     - the L2 has no repair operation, scrubber, error logging of ECC events or whole-cache flush yet. A clean line with a double-bit error is granted with ``DZ_ERR_ECC`` and is not fetched again. Nothing is logged, and a dirty line with a double-bit error is not poisoned, so a CleanShared takes it with W S P E D. The scrubber rewrites nothing, and a flush completes without writing back or invalidating anything
+   * - ``l2tb_ecc_double_b1``
+     - the test expects the L1 rule for a clean line with a double-bit error (no error, fetched again), where the specification grants ``DZ_ERR_ECC`` in the L2. The repair of that line, which the L1 now holds, is posted again until the L1's probe answer is merged, and the posted repair kept that answer out of the main pipe, so the next acquire hung
+   * - ``l2tb_ecc_set_poisoned_b1``
+     - a GetUnique that misses in a set whose ways are all poisoned is granted Shared with the error, and the L1 agent requires a Unique grant
 
 Cover points not hit
 ====================
@@ -68,7 +70,7 @@ Not built or not measured
 - L2 grants: an acquire whose line has an uncorrectable word is granted with ``DZ_ERR_ECC`` at once, as the specification states for the L2, where the L1 rule waits for the repair, refetches a clean line and answers without an error. The directory records the L1 as a holder of the errored grant, so the repair probes it before it invalidates the line.
 - L2 flush: with INVALIDATE 0 the specification's WriteClean with the line kept is not built, because the L2 has no eviction entry that keeps its line until the B yet. An L1 that may hold the line Unique is probed to Shared instead of clean, and a dirty line then leaves with WriteBack and is invalidated, after its L1 copies are probed with invalidate. No data is lost, but the line leaves the L2 and the L1s, and the ACE write is a WriteBack. The walk issues one operation at a time (about 5 cycles per set and way). CBOs from the inner port do not wait for a running flush.
 - L2 Puts and probe answers that miss are dropped, also when the set has an uncorrectable tag entry that may hold their line. Reads of a poisoned line post a repair that finds nothing to do.
-- L2 acquires: the ``DZ_ERR_ECC`` answer for a set whose ways are all poisoned is tested by ``l2tb_ecc_set_poisoned_b1``, which cannot poison a way until the repair is built. The acquire queue's wake-ups are checked by the unit tests ``l2_replay_*`` only, because the L2 tests keep one acquire per L1 in flight and never run out of MSHRs or ways.
+- L2 acquires: the ``DZ_ERR_ECC`` answer for a set whose ways are all poisoned is tested by ``l2tb_ecc_set_poisoned_b1``, which fails for the reason above. The acquire queue's wake-ups are checked by the unit tests ``l2_replay_*`` only, because the L2 tests keep one acquire per L1 in flight and never run out of MSHRs or ways.
 - L1: the prefetcher is built as a unit but not connected as a main-pipe source. With it connected and enabled, random runs failed, so it was left out. A store-merge entry that covers the whole line is drained by ReadUnique or CleanUnique and a read-modify-write, not by MakeUnique as the specification's table of issued transactions states (only CBO_ZERO uses MakeUnique).
 - L1 core port: an LR waits for every CBO and fence taken before it, not only for a CBO_ZERO of its line, and a load taken in the same cycle as an AMO or SC waits for the whole atomic. Both cost cycles only; neither is measured.
 - L1 eviction: an eviction entry does not raise AWVALID while any snoop to its line is in the snoop queue, dispatched or not, or waits for its CR handshake. Under a stream of snoops to one line this delays the write without a stated bound. No test measures it.

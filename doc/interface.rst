@@ -590,7 +590,7 @@ When ``CTRL.ECC_CORR_EN`` is clear, returned data is still corrected, but repair
 In the L2 the repair is the same main-pipe operation with these differences:
 
 - The L2 keeps one tag copy, so an uncorrectable tag entry poisons the way with its tag lost.
-- The repair reads its line in main-pipe stage 1 and decides in stage 2 like every other operation. A clean line with an uncorrectable word that an L1 holds is not invalidated at once. Its L1 copies are probed first (invalidate), an L1 that answers with data writes it into the line, and the repair runs again.
+- The repair reads its line in main-pipe stage 1 and decides in stage 2 like every other operation. A clean line with an uncorrectable word that an L1 holds is not invalidated at once. Its L1 copies are probed first (invalidate), an L1 that answers with data writes it into the line, and the repair runs again. The error is logged by the run that acts on the line, so its log entry follows the L1 answers.
 - An acquire whose granted line has a correctable word is granted the corrected data. An acquire whose granted line has an uncorrectable word is granted with ``DZ_ERR_ECC`` at once, because the L2 reads the hit way in stage 3, after the grant's tag and directory write. Its read posts a repair, which invalidates a clean line (after probing the L1s that the directory lists), so the next acquire fetches it again. A snoop or grant read that finds an error posts a repair of that way (source 2 for a snoop, 7 for the inner port).
 - An acquire or snoop that misses in a set with an uncorrectable tag entry waits for the repair of that way and is then served again. A miss in a set with a way whose tag was lost is granted with ``DZ_ERR_ECC`` (an acknowledge for Zero) and logs POISON.
 - A Put or probe answer that misses is dropped as before, also when the set has an uncorrectable tag entry.

@@ -203,12 +203,27 @@ module dz_pipe_l2_main_arb #(
 
   // A repair or flush reads its line in stage 1, so it goes only when stage 3 will be empty. A
   // waiting demand repair holds back everything but fill installs until it can go, so snoops
-  // and acquires do not keep it out.
+  // and acquires do not keep it out. A finished probe job goes first, because a repair of a
+  // line that an L1 holds is posted again until that job's answers are merged.
   logic rp_ok;
+  logic rp_urgent;
   logic rp_hold;
 
-  assign rp_ok   = rp_valid_i && !init_active_i && !s2_valid_q && !set_busy(rp_set_i) && writer_ok;
-  assign rp_hold = rp_valid_i && rp_urgent_i && !init_active_i && !rp_ok;
+  assign rp_ok     = rp_valid_i && !init_active_i && !s2_valid_q && !set_busy(rp_set_i) &&
+                     writer_ok;
+  assign rp_urgent = rp_urgent_i && !pd_ok;
+  assign rp_hold   = rp_valid_i && rp_urgent && !init_active_i && !rp_ok;
+
+  // A repair names its set and way. The tag part of its line is left zero.
+  op_t rp_op;
+
+  always_comb begin
+    rp_op        = '0;
+    rp_op.kind   = OP_REPAIR;
+    rp_op.line   = LineAddr'(rp_set_i);
+    rp_op.way    = rp_way_i;
+    rp_op.source = rp_source_i;
+  end
 
   logic fl_ok;
 
@@ -244,13 +259,10 @@ module dz_pipe_l2_main_arb #(
       s0_op.acq_op          = waiter_op_q[inst_idx_i];
       s0_writes             = inst_writes;
       credit_take[inst_src] = 1'b1;
-    end else if (rp_ok && rp_urgent_i) begin
-      rp_ready_o   = 1'b1;
-      s0_op.kind   = OP_REPAIR;
-      s0_op.line   = LineAddr'(rp_set_i);
-      s0_op.way    = rp_way_i;
-      s0_op.source = rp_source_i;
-      s0_writes    = 1'b1;
+    end else if (rp_ok && rp_urgent) begin
+      rp_ready_o = 1'b1;
+      s0_op      = rp_op;
+      s0_writes  = 1'b1;
     end else if (rp_hold) begin
       s0_valid = 1'b0;
     end else if (snp_ok) begin
@@ -294,12 +306,9 @@ module dz_pipe_l2_main_arb #(
       s0_op.way        = fl_way_i;
       s0_op.invalidate = fl_invalidate_i;
     end else if (rp_ok) begin
-      rp_ready_o   = 1'b1;
-      s0_op.kind   = OP_REPAIR;
-      s0_op.line   = LineAddr'(rp_set_i);
-      s0_op.way    = rp_way_i;
-      s0_op.source = rp_source_i;
-      s0_writes    = 1'b1;
+      rp_ready_o = 1'b1;
+      s0_op      = rp_op;
+      s0_writes  = 1'b1;
     end else begin
       s0_valid = 1'b0;
     end

@@ -397,62 +397,6 @@ module dz_pipe_l2_main_decide #(
   assign s2_mshr_free = mshr_free_valid_i && !s3_mshr_alloc_i;
   assign s2_ev_free   = (ev_free_count_i > (EvictCount'(s3_victim_i) + EvictCount'(s4_victim_i)));
 
-  // Snoop answers from the array and from an eviction entry
-  logic [4:0] s2_snp_cr;
-  dz_state_e s2_snp_state;
-  logic [4:0] s2_ev_cr;
-  dz_state_e s2_ev_next;
-
-  dz_pipe_snoop_resp u_snoop_array (
-      .snoop_i(s2_op_i.snoop),
-      .state_i(s2_hit_state),
-      .cr_o   (s2_snp_cr),
-      .state_o(s2_snp_state)
-  );
-
-  dz_pipe_snoop_resp u_snoop_evict (
-      .snoop_i(s2_op_i.snoop),
-      .state_i(s2_ev_state_q),
-      .cr_o   (s2_ev_cr),
-      .state_o(s2_ev_next)
-  );
-
-  // The same snoop on the line made dirty by an L1's data: the answer when a probed L1 sends
-  // data, and the state a merge of that data writes
-  logic [4:0] s2_snp_cr_dirty;
-  dz_state_e s2_snp_state_dirty;
-  dz_state_e s2_hit_dirty;
-
-  always_comb begin
-    case (s2_hit_state)
-      DZ_STATE_UC: s2_hit_dirty = DZ_STATE_UD;
-      DZ_STATE_SC: s2_hit_dirty = DZ_STATE_SD;
-      default:     s2_hit_dirty = s2_hit_state;
-    endcase
-  end
-
-  dz_pipe_snoop_resp u_snoop_dirty (
-      .snoop_i(s2_op_i.snoop),
-      .state_i(s2_hit_dirty),
-      .cr_o   (s2_snp_cr_dirty),
-      .state_o(s2_snp_state_dirty)
-  );
-
-  // The answer when a probed L1 sends poisoned data: the poisoned-line row. The line stays
-  // here poisoned, so a ReadShared is answered as a ReadClean: the L1 keeps its Shared copy
-  // and the L2 must keep the line it is included in.
-  logic [3:0] s2_poison_snoop;
-  logic [4:0] s2_snp_cr_poison;
-
-  assign s2_poison_snoop = (s2_op_i.snoop == AcSnoopReadShared) ? AcSnoopReadClean : s2_op_i.snoop;
-
-  dz_pipe_snoop_resp u_snoop_poison (
-      .snoop_i(s2_poison_snoop),
-      .state_i(DZ_STATE_PD),
-      .cr_o   (s2_snp_cr_poison),
-      .state_o()
-  );
-
   // Directory decision of the operation
   dz_dir_req_e               s2_dir_req;
   logic        [DirBits-1:0] s2_dir_in;
@@ -619,18 +563,61 @@ module dz_pipe_l2_main_decide #(
     endcase
   endfunction
 
+  // Defaults of every decision
+  decision_t s2_base;
+
   always_comb begin
-    s2_dec           = '0;
-    s2_dec.tag_value = s2_tag;
-    s2_dec.plru_bits = s2_plru_next;
-    s2_dec.data_way  = s2_hit_way;
-    s2_dec.snp_cr    = s2_snp_cr;
-    s2_dec.rq_done   = 1'b1;
-    s2_dec.rq_cond   = DZ_RQ_READY;
-    s2_dec.gnt_op    = DZ_GNT_DATA;
-    s2_dec.gnt_grant = DZ_GRANT_SHARED;
-    s2_dec.gnt_err   = DZ_ERR_NONE;
-    s2_dec.err_source = op_source(s2_op_i.kind);
+    s2_base            = '0;
+    s2_base.tag_value  = s2_tag;
+    s2_base.plru_bits  = s2_plru_next;
+    s2_base.data_way   = s2_hit_way;
+    s2_base.rq_done    = 1'b1;
+    s2_base.rq_cond    = DZ_RQ_READY;
+    s2_base.gnt_op     = DZ_GNT_DATA;
+    s2_base.gnt_grant  = DZ_GRANT_SHARED;
+    s2_base.gnt_err    = DZ_ERR_NONE;
+    s2_base.err_source = op_source(s2_op_i.kind);
+  end
+
+  // SNOOP DECISION
+  dz_state_e       s2_snp_state;
+  dz_state_e       s2_snp_state_dirty;
+  decision_t       s2_snoop_dec;
+
+  dz_pipe_l2_main_snoop #(
+      .Cfg         (Cfg),
+      .decision_t  (decision_t),
+      .ProbeEntries(ProbeEntries)
+  ) u_snoop (
+      .base_i           (s2_base),
+      .snoop_i          (s2_op_i.snoop),
+      .hit_i            (s2_hit),
+      .hit_way_i        (s2_hit_way),
+      .hit_state_i      (s2_hit_state),
+      .hit_dir_i        (s2_hit_dir),
+      .dir_probe_i      (s2_dir_probe),
+      .dir_probe_op_i   (s2_dir_probe_op),
+      .dir_next_i       (s2_dir_next),
+      .collide_i        (s2_collide_q),
+      .prb_own_i        (s2_prb_own_q),
+      .prb_other_i      (s2_prb_other_q),
+      .prb_other_idx_i  (s2_prb_other_idx_q),
+      .prb_ready_i      (prb_ready_i),
+      .ev_hit_i         (s2_ev_hit_q),
+      .ev_committed_i   (s2_ev_committed_q),
+      .ev_state_i       (s2_ev_state_q),
+      .rack_hit_i       (s2_rack_hit_q),
+      .mshr_hit_i       (s2_mshr_hit_q),
+      .mshr_idx_i       (s2_mshr_idx_q),
+      .mshr_first_beat_i(mshr_ent_phase_i[s2_mshr_idx_q] >= DZ_MSHR_FIRST_BEAT),
+      .snp_state_o      (s2_snp_state),
+      .snp_state_dirty_o(s2_snp_state_dirty),
+      .dec_o            (s2_snoop_dec)
+  );
+
+  // DECISION
+  always_comb begin
+    s2_dec = s2_base;
     case (s2_op_i.kind)
       OP_INSTALL: begin
         s2_dec.rack     = 1'b1;
@@ -668,84 +655,7 @@ module dz_pipe_l2_main_decide #(
         end
       end
 
-      OP_SNOOP: begin
-        s2_dec.rq_done   = 1'b0;
-        s2_dec.snp_close = s2_prb_own_q;
-        if (s2_collide_q) begin
-          s2_dec.retry     = 1'b1;
-          s2_dec.snp_close = 1'b0;
-        end else if (s2_prb_other_q) begin
-          // Another probe job of the line goes first, and its data may land in the line
-          s2_dec.snp_park     = 1'b1;
-          s2_dec.snp_park_idx = s2_prb_other_idx_q;
-          s2_dec.snp_close    = 1'b0;
-        end else if (s2_ev_hit_q) begin
-          if (s2_ev_committed_q) begin
-            s2_dec.retry     = 1'b1;
-            s2_dec.snp_close = 1'b0;
-          end else begin
-            s2_dec.snp_cr         = s2_ev_cr;
-            s2_dec.snp_from_evict = 1'b1;
-            if (s2_ev_next == DZ_STATE_I) begin
-              s2_dec.ev_snp     = 1'b1;
-              s2_dec.ev_snp_cmd = DZ_EVICT_SNP_CANCEL;
-            end else if (dz_state_dirty(s2_ev_state_q) && !dz_state_dirty(s2_ev_next)) begin
-              s2_dec.ev_snp = 1'b1;
-              s2_dec.ev_snp_cmd = dz_state_unique(s2_ev_next) ? DZ_EVICT_SNP_TO_CLEAN :
-                  DZ_EVICT_SNP_TO_SHARED_CLEAN;
-            end else if (dz_state_unique(s2_ev_state_q) && !dz_state_unique(s2_ev_next)) begin
-              s2_dec.ev_snp     = 1'b1;
-              s2_dec.ev_snp_cmd = DZ_EVICT_SNP_TO_SHARED;
-            end
-          end
-        end else if (s2_rack_hit_q ||
-                     (s2_mshr_hit_q && (mshr_ent_phase_i[s2_mshr_idx_q] >= DZ_MSHR_FIRST_BEAT))) begin
-          s2_dec.retry     = 1'b1;
-          s2_dec.snp_close = 1'b0;
-        end else if (s2_hit && (s2_dir_probe != '0) && !s2_prb_own_q && !prb_ready_i) begin
-          s2_dec.snp_park     = 1'b1;
-          s2_dec.snp_park_any = 1'b1;
-        end else if (s2_hit) begin
-          s2_dec.err_valid = (s2_hit_state == DZ_STATE_PD);
-          s2_dec.err_class = DZ_EC_POISON;
-          s2_dec.tag_wr    = (s2_snp_state != s2_hit_state) || (s2_dir_probe != '0);
-          s2_dec.tag_way   = s2_hit_way;
-          s2_dec.tag_state = s2_snp_state;
-          s2_dec.tag_dir   = (s2_snp_state == DZ_STATE_I) ? '0 : s2_hit_dir;
-          s2_dec.data_rd   = s2_snp_cr[CrDataTransfer];
-          if ((s2_dir_probe != '0) || s2_prb_own_q) begin
-            // The state changes now and the answer waits for the L1s, whose dirty data, if
-            // any, is newer than the line read here. The early probe job may hold such data
-            // even when the directory lists no L1 any more, because an acquire's probe took
-            // the line from the L1 after the early answer. A snoop without an early probe job
-            // opens one now.
-            s2_dec.tag_dir       = (s2_snp_state == DZ_STATE_I) ? '0 : s2_dir_next;
-            s2_dec.snp_wait      = 1'b1;
-            s2_dec.snp_close     = 1'b0;
-            s2_dec.snp_merge     = s2_snp_state != DZ_STATE_I;
-            s2_dec.snp_cr_dirty  = s2_snp_cr_dirty;
-            s2_dec.snp_cr_poison = s2_snp_cr_poison;
-            // A CleanInvalid keeps a line whose L1 data comes back poisoned, so its state is
-            // left for the merge, which follows every answer
-            if (s2_op_i.snoop == AcSnoopCleanInvalid) begin
-              s2_dec.tag_state  = s2_hit_state;
-              s2_dec.tag_dir    = s2_dir_next;
-              s2_dec.snp_merge  = 1'b1;
-              s2_dec.snp_always = 1'b1;
-            end
-            s2_dec.prb_mask  = s2_dir_probe;
-            s2_dec.prb_op    = s2_dir_probe_op;
-            s2_dec.prb_alloc = !s2_prb_own_q;
-            s2_dec.prb_snoop = 1'b1;
-          end
-          // An invalidated Shared copy under a pending upgrade must be fetched again
-          if (s2_mshr_hit_q && (s2_snp_state == DZ_STATE_I)) begin
-            s2_dec.mshr_cmd = 1'b1;
-            s2_dec.mshr_op  = DZ_MSHR_CMD_MARK_LOST;
-            s2_dec.mshr_idx = s2_mshr_idx_q;
-          end
-        end
-      end
+      OP_SNOOP: s2_dec = s2_snoop_dec;
 
       OP_MERGE: begin
         s2_dec.rq_done = 1'b0;
@@ -838,6 +748,8 @@ module dz_pipe_l2_main_decide #(
           s2_dec.err_class = DZ_EC_POISON;
           s2_dec.rq_done   = 1'b1;
           s2_dec.grant     = 1'b1;
+          s2_dec.gnt_grant = (s2_op_i.acq_op == DZ_ACQ_GET_SHARED) ? DZ_GRANT_SHARED :
+                             DZ_GRANT_UNIQUE;
           s2_dec.gnt_op    = (s2_op_i.acq_op == DZ_ACQ_ZERO) ? DZ_GNT_ACK : DZ_GNT_DATA;
           s2_dec.gnt_err   = DZ_ERR_ECC;
           s2_dec.gnt_track = 1'b1;

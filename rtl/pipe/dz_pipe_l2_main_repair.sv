@@ -84,6 +84,18 @@ module dz_pipe_l2_main_repair #(
   assign line_ok = (state != DZ_STATE_I) && (state != DZ_STATE_PD) && (state != DZ_STATE_PT);
   assign leave   = invalidate_i || dz_state_dirty(state);
 
+  // Both decisions start from the way as it is
+  decision_t keep;
+
+  always_comb begin
+    keep           = '0;
+    keep.tag_way   = way_i;
+    keep.tag_value = tags_i[way_i];
+    keep.tag_state = state;
+    keep.tag_dir   = dirs_i[way_i];
+    keep.data_way  = way_i;
+  end
+
   // REPAIR AND SCRUB
   // A correctable entry is written back corrected. An uncorrectable one poisons the way with
   // its tag lost, because the L2 keeps one copy. A dirty line with an uncorrectable word is
@@ -93,12 +105,7 @@ module dz_pipe_l2_main_repair #(
   decision_t repair;
 
   always_comb begin
-    repair            = '0;
-    repair.tag_way    = way_i;
-    repair.tag_value  = tags_i[way_i];
-    repair.tag_state  = state;
-    repair.tag_dir    = dirs_i[way_i];
-    repair.data_way   = way_i;
+    repair            = keep;
     repair.err_source = source_i;
     if (reserved_i[way_i]) begin
       repair.tag_wr = 1'b0;
@@ -156,12 +163,7 @@ module dz_pipe_l2_main_repair #(
   decision_t flush;
 
   always_comb begin
-    flush            = '0;
-    flush.tag_way    = way_i;
-    flush.tag_value  = tags_i[way_i];
-    flush.tag_state  = state;
-    flush.tag_dir    = dirs_i[way_i];
-    flush.data_way   = way_i;
+    flush            = keep;
     flush.err_source = DZ_ES_MAINT;
     flush.err_class  = DZ_EC_POISON;
     if (reserved_i[way_i]) begin

@@ -14,6 +14,7 @@
     localparam int unsigned ErrUeData = 1;
     localparam int unsigned ErrPoison = 6;
     localparam int unsigned SourceScrub = 3;
+    localparam int unsigned SourceInner = 7;
     localparam int unsigned CoreBytes = Cfg.core_data_bits / 8;
     localparam int unsigned CodeBits = dz_tb_inject_pkg::CodeBits;
 
@@ -270,8 +271,92 @@
       if (read_flips < 10) fail($sformatf("only %0d flips were read while in error", read_flips));
     endtask
 
+    // Way of L2 c whose data RAM holds the latest version of the word at a, or -1
+    task find_way(int c, addr_t a, output int way);
+      way = -1;
+      for (int w = 0; w < int'(Cfg.ways) && way < 0; w++) begin
+        ram_word_t v;
+        ram_t r;
+        r = data_ram(c, bank_of(a), w);
+        if (r == null) return;
+        peek(r, set_of(a), v);
+        if (v[code_of(a)*CodeBits+:64] == latest_word(a)) way = w;
+      end
+    endtask
+
+    // DOUBLE-BIT ERRORS UNDER RANDOM TRAFFIC
+    // One double flip at a time goes into a word of a pool line that an L2 holds, while the L1s
+    // run random traffic. Once the L2 has read the word, the error log must hold UE_DATA (or
+    // POISON, when an access found the line already poisoned). Grants may carry DZ_ERR_ECC, and
+    // the line then counts as poisoned; a grant without an error must still carry the latest data.
+    task t_ecc_double_random();
+      int injected;
+      int consumed;
+      int reported;
+      int rewritten;
+      map_rams();
+      for (int a = 0; a < int'(Agents); a++) agent_ecc_ok[a] = 1'b1;
+      injected = 0;
+      consumed = 0;
+      reported = 0;
+      rewritten = 0;
+      for (int c = 0; c < int'(NumL2s); c++) clear_log(c);
+      fork
+        random_phase(ops);
+        while (traffic_on || injected == 0) begin
+          addr_t a;
+          int c;
+          int way;
+          int n;
+          flip_t f;
+          cycles($urandom_range(60, 20));
+          if (!traffic_on && injected != 0) break;
+          a = random_addr(3);
+          if (poisoned_line.exists(line_of(a))) continue;
+          c = $urandom_range(NumL2s - 1);
+          find_way(c, a, way);
+          if (way < 0) continue;
+          inject_data(c, a, way, 2, f);
+          injected++;
+          n = 0;
+          while (f.reads == 0 && !f.written && n < 3000) begin
+            @(posedge clk);
+            n++;
+          end
+          if (f.reads == 0) begin
+            if (f.written) rewritten++;
+            continue;
+          end
+          consumed++;
+          n = 0;
+          begin
+            logic [31:0] status;
+            status = '0;
+            while (!(status[ErrUeData] || status[ErrPoison]) && n < 20) begin
+              reg_read(c, RegErrStatus, status);
+              n++;
+            end
+            if (status[ErrUeData] || status[ErrPoison]) reported++;
+            else fail($sformatf("double-bit error in word %h of L2 %0d read without an error logged",
+                                a & ~addr_t'(7), c));
+          end
+          clear_log(c);
+        end
+      join
+      begin
+        longint errors_granted;
+        errors_granted = 0;
+        for (int a = 0; a < int'(Agents); a++) errors_granted += agent_ecc_grants[a];
+        $display("ECC double: %0d double-bit errors injected, %0d read by the L2, %0d of those reported, %0d overwritten before any read, %0d grants with DZ_ERR_ECC",
+                 injected, consumed, reported, rewritten, errors_granted);
+      end
+      if (consumed < 5) fail($sformatf("only %0d injected errors were read by the L2", consumed));
+      final_check();
+    endtask
+
     // DOUBLE-BIT ERRORS IN LINES OF THE L2 ALONE
-    // A clean line is invalidated and fetched again, so its Get gets good data. A dirty line is
+    // The first Get of the line is granted with DZ_ERR_ECC and posts a repair. A clean line is
+    // then invalidated, so the next Get fetches it again with good data. A dirty line is
     // poisoned: every Get gets DZ_ERR_ECC, a snoop answers with Error, and memory never receives
     // it. Each error must be logged as UE_DATA with its word address.
     task t_ecc_double();
@@ -307,15 +392,18 @@
         end
         inject_data(0, a, way, 2, f);
         injected++;
-        get_expect(1, DZ_ACQ_GET_SHARED, line, dirty ? DZ_ERR_ECC : DZ_ERR_NONE,
+        get_expect(1, DZ_ACQ_GET_SHARED, line, DZ_ERR_ECC,
                    $sformatf("double-bit error in a %s line", dirty ? "dirty" : "clean"));
-        if (!dirty && fetches(0, line) == fetched) begin
-          fail($sformatf("clean line %h with a double-bit error was not fetched again", line));
-        end
         read_log(0, status, kind, logged);
         if (status[ErrUeData]) reported++;
-        expect_log(0, ErrUeData, $sformatf("double-bit error in line %h", line), 1'b1, a & ~addr_t'(7));
-        if (dirty) begin
+        expect_log(0, ErrUeData, $sformatf("double-bit error in line %h", line), 1'b1,
+                   a & ~addr_t'(7), SourceInner);
+        if (!dirty) begin
+          get_expect(1, DZ_ACQ_GET_SHARED, line, DZ_ERR_NONE, "Get after a clean line's repair");
+          if (fetches(0, line) == fetched) begin
+            fail($sformatf("clean line %h with a double-bit error was not fetched again", line));
+          end
+        end else begin
           poisoned_line[line] = 1'b1;
           clear_log(0);
           get_expect(0, DZ_ACQ_GET_UNIQUE, line, DZ_ERR_ECC, "second access to a poisoned line");
@@ -478,6 +566,23 @@
                          line_hex(mem_line(line)), line_hex(latest(line))));
         end
       end
+
+      // A clean flush keeps the lines, so a Get of a line L2 0 held is a hit
+      begin
+        int kept;
+        kept = 0;
+        foreach (pool[k]) begin
+          int fetched;
+          if (l2_state(0, pool[k]) == L1_I || kept == 4) continue;
+          kept++;
+          fetched = fetches(0, pool[k]);
+          get_expect(0, DZ_ACQ_GET_SHARED, pool[k], DZ_ERR_NONE, "Get after a clean flush");
+          if (fetches(0, pool[k]) != fetched) begin
+            fail($sformatf("line %h left L2 0 in a clean flush", pool[k]));
+          end
+        end
+      end
+
       for (int c = 0; c < int'(NumL2s); c++) flush(c, 1'b1);
       for (int k = 0; k < 4; k++) begin
         int fetched;

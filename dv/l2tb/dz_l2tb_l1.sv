@@ -251,6 +251,7 @@ module dz_l2tb_l1 #(
     l1_state_e s;
     line = line_of(j.addr);
     s = state_of(Agent, line);
+    if (j.kind inside {J_LOAD, J_STORE} && j.done && j.err == DZ_ERR_ECC) return 1'b1;
     if (j.kind inside {J_LOAD, J_STORE} && performed) return 1'b0;
     case (j.kind)
       J_LOAD: begin
@@ -357,7 +358,11 @@ module dz_l2tb_l1 #(
     j.err = err;
     is_unique = grant != DZ_GRANT_SHARED;
 
-    if (err != DZ_ERR_NONE && !j.err_ok) fail($sformatf("%s: unexpected error", what));
+    if (err == DZ_ERR_ECC && agent_ecc_ok[Agent]) begin
+      agent_ecc_grants[Agent]++;
+    end else if (err != DZ_ERR_NONE && !j.err_ok) begin
+      fail($sformatf("%s: unexpected error", what));
+    end
 
     case (r.op)
       DZ_ACQ_GET_SHARED, DZ_ACQ_GET_UNIQUE, DZ_ACQ_UPGRADE: begin

@@ -398,6 +398,7 @@ package dz_l2tb_pkg;
     s = obs_ac[l2].pop_front();
     s.cr = cr;
     s.cr_cycle = longint'(cycle);
+    if (cr[CrError]) poisoned_line[s.line] = 1'b1;
     obs_answered[l2].push_back(s);
     if (obs_answered[l2].size() > 64) void'(obs_answered[l2].pop_front());
     if (s.snoop[3:1] == 3'b111) return;
@@ -528,6 +529,8 @@ package dz_l2tb_pkg;
   int unsigned agent_upgrade_pct[MaxAgents];   // store misses that take GetShared, then Upgrade
   bit          agent_rel_hold[MaxAgents];      // no new release message is started
   bit          agent_poison[MaxAgents];        // dirty data leaves with poison
+  bit          agent_ecc_ok[MaxAgents];        // a grant may carry DZ_ERR_ECC, and its job is dropped
+  longint      agent_ecc_grants[MaxAgents];
   bit          agent_active[MaxAgents];
   longint      agent_busy_cycle[MaxAgents];    // last cycle with work outstanding
   longint      agent_progress[MaxAgents];
@@ -555,6 +558,8 @@ package dz_l2tb_pkg;
     agent_upgrade_pct[a]   = 30;
     agent_rel_hold[a]      = 1'b0;
     agent_poison[a]        = 1'b0;
+    agent_ecc_ok[a]        = 1'b0;
+    agent_ecc_grants[a]    = 0;
     agent_active[a]        = 1'b1;
   endfunction
 

@@ -410,6 +410,7 @@
         "uncached":   t_uncached();
         "ecc_single": t_ecc_single();
         "ecc_double": t_ecc_double();
+        "ecc_double_random": t_ecc_double_random();
         "ecc_scrub":  t_ecc_scrub();
         "ecc_set":    t_ecc_set_poisoned();
         "flush":      t_flush();

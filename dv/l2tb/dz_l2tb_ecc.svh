@@ -347,7 +347,7 @@
         longint errors_granted;
         errors_granted = 0;
         for (int a = 0; a < int'(Agents); a++) errors_granted += agent_ecc_grants[a];
-        $display("ECC double: %0d double-bit errors injected, %0d read by the L2, %0d of those reported, %0d overwritten before any read, %0d grants with DZ_ERR_ECC",
+        $display("ECC double: %0d double-bit errors injected, %0d read by the L2, %0d of those reported, %0d overwritten before any read, %0d grants with an error",
                  injected, consumed, reported, rewritten, errors_granted);
       end
       if (consumed < 5) fail($sformatf("only %0d injected errors were read by the L2", consumed));

@@ -251,7 +251,7 @@ module dz_l2tb_l1 #(
     l1_state_e s;
     line = line_of(j.addr);
     s = state_of(Agent, line);
-    if (j.kind inside {J_LOAD, J_STORE} && j.done && j.err == DZ_ERR_ECC) return 1'b1;
+    if (j.kind inside {J_LOAD, J_STORE} && j.done && j.err != DZ_ERR_NONE) return 1'b1;
     if (j.kind inside {J_LOAD, J_STORE} && performed) return 1'b0;
     case (j.kind)
       J_LOAD: begin
@@ -358,7 +358,9 @@ module dz_l2tb_l1 #(
     j.err = err;
     is_unique = grant != DZ_GRANT_SHARED;
 
-    if (err == DZ_ERR_ECC && agent_ecc_ok[Agent]) begin
+    // With errors injected, a fill of a line poisoned in another cache fails on ACE too
+    if (agent_ecc_ok[Agent] && (err == DZ_ERR_ECC ||
+                                (err == DZ_ERR_BUS && poisoned_line.exists(r.line)))) begin
       agent_ecc_grants[Agent]++;
     end else if (err != DZ_ERR_NONE && !j.err_ok) begin
       fail($sformatf("%s: unexpected error", what));
@@ -366,7 +368,9 @@ module dz_l2tb_l1 #(
 
     case (r.op)
       DZ_ACQ_GET_SHARED, DZ_ACQ_GET_UNIQUE, DZ_ACQ_UPGRADE: begin
-        if (r.op != DZ_ACQ_GET_SHARED && !is_unique) fail($sformatf("%s: not Unique", what));
+        if (r.op != DZ_ACQ_GET_SHARED && !is_unique && err == DZ_ERR_NONE) begin
+          fail($sformatf("%s: not Unique", what));
+        end
         if (gop == DZ_GNT_DATA) begin
           if (err == DZ_ERR_NONE) begin
             if (!version_known(r.line)) begin

@@ -530,7 +530,7 @@ package dz_l2tb_pkg;
   bit          agent_rel_hold[MaxAgents];      // no new release message is started
   bit          agent_poison[MaxAgents];        // dirty data leaves with poison
   bit          agent_ecc_ok[MaxAgents];        // a grant may carry DZ_ERR_ECC, and its job is dropped
-  longint      agent_ecc_grants[MaxAgents];
+  longint      agent_ecc_grants[MaxAgents];    // grants with an error accepted under agent_ecc_ok
   bit          agent_active[MaxAgents];
   longint      agent_busy_cycle[MaxAgents];    // last cycle with work outstanding
   longint      agent_progress[MaxAgents];

@@ -23,8 +23,6 @@ Failing tests
      - passed before RACKs were put in R-last order. With that timing change a load returns a value newer than one that a later load of the same core returned, the class of the ``top_long_phantom`` failures. Not yet traced
    * - ``top_b4_long_busy``
      - the ACE checker stopped on a second transaction to a line that already had one outstanding from the same cache. The cause found in ``top_long_errors`` and the two L2 random tests (RACKs sent in install order rather than in the order of the reads' last R beats, so the checker paired a RACK with the wrong read) is fixed, but this test has not been rerun at build 4 since
-   * - ``l2tb_ecc_single_b1``
-     - the ACE checker stops on a second transaction to a line. Not traced, and not rerun since RACKs were put in R-last order
    * - ``top_b6_rand_c2``, ``top_b6_snoop_matrix``, ``top_b6_long_*``
      - the testbench at build 6 (16 ways, 128-byte lines, 32 MSHRs) still does not compile within the 12-minute build budget. The random fill of the SRAM models is no longer unrolled, which took the generated C++ from 198 MB to 43 MB, but the C++ compile still runs past the budget
    * - ``feat_ecc_rand_double``
@@ -38,11 +36,11 @@ Failing tests
    * - ``l2tb_snoop_busy_b1``
      - under saturating inner-port traffic the worst CR comes 42 cycles after AC against 32 (59 in an earlier run), with the L1s answering probes within 3 cycles when no Put is queued ahead of the answer
    * - ``l2tb_s6_poison_b1``
-     - the L2 answers as the specification gives: ReadUnique W P E D, ReadShared W S E D with the line kept, CleanInvalid W E with the line kept, and later Gets of a kept line get ``DZ_ERR_ECC``. A ReadShared of a dirty L2 line with an uncorrectable word is answered W S E D. The ACE monitor accepts only W P E D for a ReadShared of a poisoned line, and the ACE checker moves the line to Shared on IsShared, so it stops on the WasUnique of the final CleanInvalid
+     - the L2 answers as the specification gives: ReadUnique W P E D, ReadShared W S E D with the line kept, CleanInvalid W E with the line kept, and later Gets of a kept line get ``DZ_ERR_ECC``. A ReadShared of a dirty L2 line with an uncorrectable word is answered W S E D, and the line stays SharedDirty with the bad word because the L2 repair is not built, so the final CleanInvalid takes it with P E D. The ACE monitor expects that line to be poisoned and held Unique after the W S E D answer and rejects the P E D
    * - ``l2tb_cbo_b1``, ``l2tb_rand_full_b1_s105``, ``l2tb_rand_full_b5_s505``
      - CBO requests on the inner port are answered with ``DZ_ERR_BUS`` (not built)
-   * - ``l2tb_ecc_double_b1``, ``l2tb_ecc_scrub_b1``, ``l2tb_ecc_set_poisoned_b1``, ``l2tb_flush_b1``
-     - the L2 has no repair operation, scrubber, error logging of ECC events or whole-cache flush yet. A clean line with a double-bit error is granted with ``DZ_ERR_ECC`` and is not fetched again. Nothing is logged, and a dirty line with a double-bit error is not poisoned, so a CleanShared takes it with W S P E D. The scrubber rewrites nothing, and a flush completes without writing back or invalidating anything
+   * - ``l2tb_ecc_double_b1``, ``l2tb_ecc_double_rand_b1``, ``l2tb_ecc_scrub_b1``, ``l2tb_ecc_set_poisoned_b1``, ``l2tb_flush_b1``
+     - the L2 has no repair operation, scrubber, error logging of ECC events or whole-cache flush yet. A clean line with a double-bit error is never fetched again, and a second Get of it does not finish. Nothing is logged, and a dirty line with a double-bit error is not poisoned, so it can be chosen as a victim (the eviction buffer's assertion against writing back a poisoned line fires) or taken by a snoop with P and E. The scrubber rewrites nothing, and a flush completes without writing back or invalidating anything
 
 Cover points not hit
 ====================

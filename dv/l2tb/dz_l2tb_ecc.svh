@@ -408,6 +408,17 @@
           clear_log(0);
           get_expect(0, DZ_ACQ_GET_UNIQUE, line, DZ_ERR_ECC, "second access to a poisoned line");
           expect_log(0, ErrPoison, $sformatf("access to poisoned line %h", line));
+
+          // A CBO clean of a poisoned line returns DZ_ERR_ECC and leaves it poisoned
+          begin
+            l2tb_job cbo;
+            cbo = job(1, J_CLEAN, line);
+            cbo.err_ok = 1'b1;
+            wait_job(cbo);
+            if (cbo.err != DZ_ERR_ECC) begin
+              fail($sformatf("Clean of poisoned line %h answered %s", line, cbo.err.name()));
+            end
+          end
           u_ic.snoop_stat_clear();
           phantom(line, AcSnoopCleanShared);
           wait_all_idle();

@@ -26,7 +26,7 @@ Failing tests
    * - ``top_b6_rand_c2``, ``top_b6_snoop_matrix``, ``top_b6_long_*``
      - the testbench at build 6 (16 ways, 128-byte lines, 32 MSHRs) still does not compile within the 12-minute build budget. The random fill of the SRAM models is no longer unrolled, which took the generated C++ from 198 MB to 43 MB, but the C++ compile still runs past the budget
    * - ``feat_ecc_rand_double``
-     - a line poisoned while SharedDirty answers a CleanInvalid with WasUnique and Error (seed 309, cache 3, line 0x100040), where the specification (Snoops) gives Error alone, because the line is held Shared. The test stops there, so its counts are not printed
+     - a line poisoned while SharedDirty answered a CleanInvalid with WasUnique and Error (seed 309, cache 3, line 0x100040), where the specification (Snoops) gives Error alone, because the line is held Shared. A poisoned Shared state now keeps that attribute and the snoop table's unit test (``pipe_snoop_resp``) passes, but this test has not been rerun with the top-level checker that knows poisoned lines
    * - ``feat_pf_stream``
      - the L1 prefetcher is not connected, so PF_EN has no effect and nothing is prefetched
    * - ``feat_regs``
@@ -35,12 +35,12 @@ Failing tests
      - a snoop to a line that is dirty in the L2 and in no L1 (after a PutDirty) is answered 9 cycles after AC against 8, for every snoop type. Lines held clean by the L2 alone, or by an L1, are answered within 8
    * - ``l2tb_snoop_busy_b1``
      - under saturating inner-port traffic the worst CR comes 42 cycles after AC against 32 (59 in an earlier run), with the L1s answering probes within 3 cycles when no Put is queued ahead of the answer
-   * - ``l2tb_rand_b3_s301``, ``l2tb_rand_b3_s302``, ``l2tb_rand_reset_b3_s303``
-     - at build 3 the test pool overlapped the NC and device regions of the testbench, whose random fill overwrote pool lines in memory behind the versions. The regions have been moved, and the tests have not been rerun since
    * - ``l2tb_cbo_b1``, ``l2tb_rand_full_b1_s105``, ``l2tb_rand_full_b5_s505``
      - CBO requests on the inner port are answered with ``DZ_ERR_BUS`` (not built)
    * - ``l2tb_ecc_double_b1``
      - the test expects the L1 rule for a clean line with a double-bit error (no error, fetched again), where the specification grants ``DZ_ERR_ECC`` in the L2. It also reads the error log right after that grant, but the repair logs UE_DATA only after it has probed the L1 that took the grant, so the four clean-line errors are counted as unreported. The dirty-line rounds pass
+   * - ``l2tb_ecc_double_rand_b1``
+     - PENDING
 
 Cover points not hit
 ====================
@@ -75,6 +75,7 @@ Not built or not measured
 - A main-pipe access that reads an uncorrectable word is cancelled in stage 3 from the decoded data, and a repair's tag write and corrected-line write are chosen there too. This puts the data-RAM read and SECDED decode in front of the tag write enable, the MSHR command and the eviction allocation. ``make synth`` has not been run on it.
 - A load whose word is uncorrectable in a line that is not poisoned replays until its repair has run. The repair goes ahead of every main-pipe source except fill installs, but the specification gives no bound for that wait.
 - A posted store dropped on a poisoned way or set is logged as POISON but is not reported to the next fence.
+- A fill answered with PassDirty, IsShared and an error installs the line poisoned Unique, although other caches may hold it Shared. Only a repair keeps the Shared attribute of a line it poisons. The L2 has no poisoned Shared state at all.
 - The top-level monitor accepts, for any snoop whose CR follows an AW of its line, an answer from the line as it was before that write, without checking that the snoop came before AWVALID. With R errors on, stores that a failed fill may have dropped are counted as possibly dropped, which weakens the load checks of those runs. The store-merge-buffer-full and replay-queue-full cover points are read from a held-off store or load channel, which stands in for them.
 - ECC at the top level: errors are injected by a testbench backdoor into the behavioral SRAM models (see the verification notes). The random ECC tests cannot tell which injected flips a hit consumed, so they check that no error is returned as good data and count the reports per set, not per flip.
 - Timing: the RTL as finally merged has not been synthesized. The last whole-L1 ``make synth`` run, on RTL before the drain claim and the ECC repair operation, met 2.5 ns with +148 ps at the slow corner, without wires, and its tightest paths still start at the main tag RAM and end in the bank write queues and the data macro enables (``doc/timing.rst``). The data macro chip enable and address still follow the tag compare, and no path has been timed after placement.

@@ -38,9 +38,9 @@ Failing tests
    * - ``l2tb_cbo_b1``, ``l2tb_rand_full_b1_s105``, ``l2tb_rand_full_b5_s505``
      - CBO requests on the inner port are answered with ``DZ_ERR_BUS`` (not built)
    * - ``l2tb_ecc_double_b1``
-     - the test expects the L1 rule for a clean line with a double-bit error (no error, fetched again), where the specification grants ``DZ_ERR_ECC`` in the L2. It also reads the error log right after that grant, but the repair logs UE_DATA only after it has probed the L1 that took the grant, so the four clean-line errors are counted as unreported. The dirty-line rounds pass
+     - the test reads the error log right after the grant of a clean line with a double-bit error, but the L2 repair logs UE_DATA only after it has probed the L1 that took the errored grant, so the four clean-line errors are counted as unreported. A CBO Clean of a poisoned line is answered ``DZ_ERR_BUS`` because inner-port CBOs are not built
    * - ``l2tb_ecc_double_rand_b1``
-     - PENDING
+     - with double-bit flips under random traffic, an L1 keeps a Shared copy of a line that its L2 no longer holds (the inclusion check fails from cycle 3374 of seed 45). Not traced. The repair's invalidation of a clean line with an uncorrectable word, after it has probed the L1s that the directory lists, is the first suspect
 
 Cover points not hit
 ====================
@@ -63,6 +63,7 @@ Not built or not measured
 - L2 victims: an acquire's victim is read in stage 3, after its tag has been written Invalid and its way given to the fill, so a victim read that finds an uncorrectable word cannot be undone. The eviction buffer then gets poisoned words for a write, which its assertion rejects, and in a build without assertions the words would be written with their byte strobes off (memory keeps its older data for them). The scrubber narrows the window, but only a victim read in stage 1 or a cancellable allocation would close it.
 - L2 grants: an acquire whose line has an uncorrectable word is granted with ``DZ_ERR_ECC`` at once, as the specification states for the L2, where the L1 rule waits for the repair, refetches a clean line and answers without an error. The directory records the L1 as a holder of the errored grant, so the repair probes it before it invalidates the line.
 - L2 flush: with INVALIDATE 0 the specification's WriteClean with the line kept is not built, because the L2 has no eviction entry that keeps its line until the B yet. An L1 that may hold the line Unique is probed to Shared instead of clean, and a dirty line then leaves with WriteBack and is invalidated, after its L1 copies are probed with invalidate. No data is lost, but the line leaves the L2 and the L1s, and the ACE write is a WriteBack. The walk issues one operation at a time (about 5 cycles per set and way). CBOs from the inner port do not wait for a running flush.
+- L2 poisoned states: a repair that finds an uncorrectable word in a SharedDirty line poisons it as ``DZ_STATE_PD``, the state of a line held Unique, because the L2 main pipe does not use the Shared poisoned state ``DZ_STATE_PS`` yet. Snoops of such a line answer with WasUnique set.
 - L2 Puts and probe answers that miss are dropped, also when the set has an uncorrectable tag entry that may hold their line. Reads of a poisoned line post a repair that finds nothing to do.
 - L2 acquires: the ``DZ_ERR_ECC`` answer for a set whose ways are all poisoned is tested by ``l2tb_ecc_set_poisoned_b1``. The acquire queue's wake-ups are checked by the unit tests ``l2_replay_*`` only, because the L2 tests keep one acquire per L1 in flight and never run out of MSHRs or ways.
 - L1: the prefetcher is built as a unit but not connected as a main-pipe source. With it connected and enabled, random runs failed, so it was left out. A store-merge entry that covers the whole line is drained by ReadUnique or CleanUnique and a read-modify-write, not by MakeUnique as the specification's table of issued transactions states (only CBO_ZERO uses MakeUnique).

@@ -202,8 +202,19 @@ module dz_smb_buffer #(
   );
 
   assign drain_line_o = line_q[drain_idx_o];
-  assign rd_data_o    = data_q[rd_idx_i];
-  assign rd_mask_o    = mask_q[rd_idx_i];
+
+  // ENTRY READ FOR THE MAIN PIPE
+  // A decoded index and an AND-OR over the entries keep the line-wide read shallow
+  always_comb begin
+    rd_data_o = '0;
+    rd_mask_o = '0;
+    for (int unsigned entry = 0; entry < Entries; entry++) begin
+      if (32'(rd_idx_i) == entry) begin
+        rd_data_o |= data_q[entry];
+        rd_mask_o |= mask_q[entry];
+      end
+    end
+  end
 
   // ENTRY FREE AND DROP
   logic [Entries-1:0] free_vec;
@@ -349,6 +360,7 @@ module dz_smb_buffer #(
   logic [ WordBits-1:0] old_data;
   logic [ WordBits-1:0] young_data;
 
+  // One AND-OR over every entry and bank, selected by the match and the decoded bank
   always_comb begin
     old_mask   = '0;
     young_mask = '0;
@@ -356,13 +368,15 @@ module dz_smb_buffer #(
     young_data = '0;
     for (int unsigned entry = 0; entry < Entries; entry++) begin
       lk_match[entry] = valid_q[entry] && (line_q[entry] == lk_line_i);
-      if (lk_match[entry] && older_q[entry]) begin
-        young_mask |= mask_q[entry][32'(lk_bank_i)*WordBytes+:WordBytes];
-        young_data |= data_q[entry][32'(lk_bank_i)*WordBits+:WordBits];
-      end
-      if (lk_match[entry] && !older_q[entry]) begin
-        old_mask |= mask_q[entry][32'(lk_bank_i)*WordBytes+:WordBytes];
-        old_data |= data_q[entry][32'(lk_bank_i)*WordBits+:WordBits];
+      for (int unsigned bank = 0; bank < Banks; bank++) begin
+        if (lk_match[entry] && older_q[entry] && (32'(lk_bank_i) == bank)) begin
+          young_mask |= mask_q[entry][bank*WordBytes+:WordBytes];
+          young_data |= data_q[entry][bank*WordBits+:WordBits];
+        end
+        if (lk_match[entry] && !older_q[entry] && (32'(lk_bank_i) == bank)) begin
+          old_mask |= mask_q[entry][bank*WordBytes+:WordBytes];
+          old_data |= data_q[entry][bank*WordBits+:WordBits];
+        end
       end
     end
     lk_mask_o = old_mask | young_mask;

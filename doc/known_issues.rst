@@ -40,7 +40,7 @@ Failing tests
    * - ``l2tb_ecc_double_b1``
      - the test reads the error log right after the grant of a clean line with a double-bit error, but the L2 repair logs UE_DATA only after it has probed the L1 that took the errored grant, so the four clean-line errors are counted as unreported. A CBO Clean of a poisoned line is answered ``DZ_ERR_BUS`` because inner-port CBOs are not built
    * - ``l2tb_ecc_double_rand_b1``
-     - with double-bit flips under random traffic, an L1 keeps a Shared copy of a line that its L2 no longer holds (the inclusion check fails from cycle 3374 of seed 45). Not traced. The repair's invalidation of a clean line with an uncorrectable word, after it has probed the L1s that the directory lists, is the first suspect
+     - with double-bit flips under random traffic the inclusion check fails from cycle 3374 of seed 45: L1 1 keeps a Shared copy of line 0x240140 that L2 0 does not hold on ACE. In the trace, L2 0 held the line with L1 0 and L1 1 sharing it, a snoop from L2 1 took it with an error (L2 1's fill was answered ``DZ_ERR_BUS`` at cycle 3188), and an Upgrade from L1 1 was granted with ``DZ_ERR_ECC`` at cycle 3362, after which L1 1 kept its Shared copy. Whether the snoop answer of a line with an uncorrectable word, the repair that follows it, or the check's model of a line left with an error is wrong has not been decided
 
 Cover points not hit
 ====================

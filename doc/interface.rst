@@ -593,7 +593,7 @@ In the L2 the repair is the same main-pipe operation with these differences:
 - The repair reads its line in main-pipe stage 1 and decides in stage 2 like every other operation. A clean line with an uncorrectable word that an L1 holds is not invalidated at once. Its L1 copies are probed first (invalidate), an L1 that answers with data writes it into the line, and the repair runs again. The error is logged by the run that acts on the line, so its log entry follows the L1 answers.
 - An acquire whose granted line has a correctable word is granted the corrected data. An acquire whose granted line has an uncorrectable word is granted with ``DZ_ERR_ECC`` at once, because the L2 reads the hit way in stage 3, after the grant's tag and directory write. Its read posts a repair, which invalidates a clean line (after probing the L1s that the directory lists), so the next acquire fetches it again. A snoop or grant read that finds an error posts a repair of that way (source 2 for a snoop, 7 for the inner port).
 - An acquire or snoop that misses in a set with an uncorrectable tag entry waits for the repair of that way and is then served again. A miss in a set with a way whose tag was lost is granted with ``DZ_ERR_ECC`` (an acknowledge for Zero) and logs POISON.
-- A Put or probe answer that misses is dropped as before, also when the set has an uncorrectable tag entry.
+- A Put or probe answer that misses is dropped, also when the set has an uncorrectable tag entry.
 
 In the L2, the whole-cache flush probes the L1s that the directory lists for a line before it acts on the line. With INVALIDATE 1 they are probed with invalidate, and their dirty data is merged into the line before the line is written back and invalidated (a clean line leaves with Evict when Evict notifications are enabled). With INVALIDATE 0 an L1 that may hold the line Unique is probed with clean, and its dirty data goes into the WriteClean. A line with an error that would leave waits for its repair first, so it never leaves as good data.
 

@@ -23,10 +23,27 @@ need = command -v $(1) >/dev/null || { echo "error: $(1) is not on PATH" >&2; ex
 # File list of a top, with its build wrapper unless the list already holds it
 top_files = -f rtl/dz_$(1)_cache.f $(if $(shell grep -s dz_$(1)_build.sv rtl/dz_$(1)_cache.f),,rtl/top/dz_$(1)_build.sv)
 
-.PHONY: help lint lint-prim lint-tops elab test coverage formal mutants model synth pnr clean
+.PHONY: help ci lint lint-prim lint-tops elab test coverage formal mutants model synth pnr clean
 
 help:
-	@echo "targets: lint elab test coverage formal mutants model synth pnr clean"
+	@echo "targets: ci lint elab test coverage formal mutants model synth pnr clean"
+
+# CI
+# The mutant runs go beside the tests on half the cores, because their longest chain (a
+# top-level testbench built twice) would otherwise add its whole length to the run.
+MUTANT_JOBS ?= $(shell n=$$(nproc); echo $$(( n > 1 ? n / 2 : 1 )))
+
+ci: lint elab formal
+	@mkdir -p $(BUILD)
+	@$(MAKE) --no-print-directory mutants JOBS=$(MUTANT_JOBS) >$(BUILD)/mutants.log 2>&1 & mutants_pid=$$!; \
+	test_status=0; $(MAKE) --no-print-directory test 2>&1 | tee $(BUILD)/test.log || test_status=$$?; \
+	mutants_status=0; wait $$mutants_pid || mutants_status=$$?; \
+	echo "mutants, run beside the tests:"; cat $(BUILD)/mutants.log; \
+	[ "$$mutants_status" = 0 ] || echo "error: make mutants failed" >&2; \
+	[ "$$test_status" = 0 ] || echo "error: make test failed" >&2; \
+	summary=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(BUILD)/test.log | tail -1 || true); \
+	echo "$${summary:-0 passed, 1 failed (make test printed no summary)}"; \
+	[ "$$mutants_status" = 0 ] && [ "$$test_status" = 0 ] && [ -n "$$summary" ]
 
 # LINT
 lint: lint-prim lint-tops

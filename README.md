@@ -82,9 +82,10 @@ The missed figures are in `doc/known_issues.rst`. The L2 default does not synthe
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, rumur and Python 3. The test command, which `.ci/run` calls, is
 
 ```
-make lint elab formal mutants test
+make ci
 ```
 
+- `make ci` runs lint, elab and formal, then the mutants beside the tests, and closes with the test summary.
 - `make lint` runs Verilator `-Wall` and slang on every primitive and on both tops at every shipped build. Waivers, each with its reason, are in `rtl/lint/verilator.vlt`.
 - `make test` runs every test in `dv/**/tests.list` and prints `N passed, N failed`. Tests marked `known` are listed in `doc/known_issues.rst` and don't fail the run.
 - `make elab` reads each build with Yosys and fails on an unintended latch, a combinational loop, or an undriven or multiply driven net.

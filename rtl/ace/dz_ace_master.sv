@@ -395,7 +395,8 @@ module dz_ace_master #(
 
   assign aw_load = ready_en_q && (!aw_valid_q || ace_rsp_i.aw_ready) && worder_space;
 
-  assign aw_req[AwEvict] = evict_aw_valid_i;
+  // A write of a line whose read still owes its RACK waits, like a read of it
+  assign aw_req[AwEvict] = evict_aw_valid_i && !rack_hit(evict_aw_line_i);
   assign aw_req[AwBypass] = byp_aw_valid_i;
 
   dz_rr_arb #(

@@ -799,7 +799,10 @@ module dz_pipe_main_decide #(
       DZ_MP_FLUSH: begin
         s2_dec.data_way  = s2_op_i.way;
         s2_dec.tag_value = s2_tags[s2_op_i.way];
-        if (dz_state_poisoned(s2_states[s2_op_i.way])) begin
+        if (s2_rsv_q[s2_op_i.way] && (s2_states[s2_op_i.way] != DZ_STATE_I)) begin
+          // The line's upgrade is on the bus: one transaction a line, so the flush waits
+          s2_dec.rsp_kind = DZ_SR_RETRY;
+        end else if (dz_state_poisoned(s2_states[s2_op_i.way])) begin
           s2_dec.rsp_kind  = DZ_SR_ERROR;
           s2_dec.err_valid = 1'b1;
           s2_dec.err_class = DZ_EC_POISON;

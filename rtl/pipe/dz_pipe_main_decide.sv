@@ -742,10 +742,7 @@ module dz_pipe_main_decide #(
       DZ_MP_CBO: begin
         s2_dec.bcast = !s2_unique;
         if (s2_op_i.cbo == DZ_ST_CBO_ZERO) begin
-          // An older load of the line that waits for replay must not see the zeros
-          if (s2_rq_hit_q) begin
-            s2_dec.rsp_kind = DZ_SR_RETRY;
-          end else if (s2_hit && s2_ev_hit_q) begin
+          if (s2_hit && s2_ev_hit_q) begin
             s2_dec.rsp_kind = DZ_SR_EVICT;
             s2_dec.rsp_wait = WaitBits'(s2_ev_idx_q);
           end else if (s2_unique) begin

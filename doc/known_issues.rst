@@ -21,8 +21,8 @@ Failing tests
      - a device load returns bytes that only a failed device SC of the same core wrote, so the failed SC's write reached memory. The test got past its earlier ACE checker stop when RACKs were put in R-last order (see the ``top_b4_long_busy`` row), and this is the first failure after it. Not yet traced
    * - ``top_long_mix_b``
      - passed before RACKs were put in R-last order. With that timing change a load returns a value newer than one that a later load of the same core returned, the class of the ``top_long_phantom`` failures. Not yet traced
-   * - ``top_b4_long_busy``
-     - the ACE checker stopped on a second transaction to a line that already had one outstanding from the same cache. The cause found in ``top_long_errors`` and the two L2 random tests (RACKs sent in install order rather than in the order of the reads' last R beats, so the checker paired a RACK with the wrong read) is fixed, but this test has not been rerun at build 4 since
+   * - ``top_b4_long_busy``, ``top_b4_long_phantom``, ``top_long_atomics``, ``top_b2_long_reset``
+     - load-order failures of the classes above, which the timing of RACKs in R-last order exposes (``top_b2_long_reset``: the zeros of a younger CBO_ZERO, and an AMO that returns a value older than its own core's earlier write): at build 4 a 16-byte load returns bytes newer than a later load saw and a load returns the zeros of a younger CBO_ZERO of its own core (``long_busy``), and a 32-byte load returns the bytes of a younger AMO of its own core (``long_phantom``). ``top_long_atomics`` shows the younger CBO_ZERO case at build 0. ``top_b4_long_phantom``, ``top_long_atomics`` and ``top_b2_long_reset`` passed before that change. A CBO_ZERO that waited for older loads of its line in replay removed the build-0 case but could wait for ever (``top_b4_long_errors`` hung), so it was taken out again. Not yet traced
    * - ``l2tb_ecc_single_b1``
      - the ACE checker stops on a second transaction to a line. Not traced, and not rerun since RACKs were put in R-last order
    * - ``top_b6_rand_c2``, ``top_b6_snoop_matrix``, ``top_b6_long_*``
@@ -78,7 +78,7 @@ Not built or not measured
 - The top-level monitor accepts, for any snoop whose CR follows an AW of its line, an answer from the line as it was before that write, without checking that the snoop came before AWVALID. With R errors on, stores that a failed fill may have dropped are counted as possibly dropped, which weakens the load checks of those runs. The store-merge-buffer-full and replay-queue-full cover points are read from a held-off store or load channel, which stands in for them.
 - ECC at the top level: errors are injected by a testbench backdoor into the behavioral SRAM models (see the verification notes). The random ECC tests cannot tell which injected flips a hit consumed, so they check that no error is returned as good data and count the reports per set, not per flip.
 - Timing: the RTL as finally merged has not been synthesized. The last whole-L1 ``make synth`` run, on RTL before the drain claim and the ECC repair operation, met 2.5 ns with +148 ps at the slow corner, without wires, and its tightest paths still start at the main tag RAM and end in the bank write queues and the data macro enables (``doc/timing.rst``). The data macro chip enable and address still follow the tag compare, and no path has been timed after placement.
-- Area: the snoop unit keeps one line of CD data per AC slot. With three line buffers, taken at dispatch, it is about 14,000 cells smaller, but ``top_rand_c2`` (seed 102) then fails with an SC that succeeds without its reservation. The cause is not diagnosed.
+- Area: the snoop unit keeps one line of CD data per AC slot. With three line buffers, taken at dispatch, it is about 14,000 cells smaller. On the RTL with RACKs in R-last order, ``top_rand_c2`` (seed 102) passes with three buffers, as do 15 more seeds of the two-core random test and 6 of the four-core atomics test, so the SC that succeeded without its reservation was not seen again and its cause is still not known. The three buffers are not in the RTL, because with their snoop timing ``top_long_busy`` (a load returns the bytes of a younger store of its own core) and ``top_long_reset`` (a load returns a value newer than a later load saw) fail at build 0, the load-order failure classes listed above.
 - Synthesis: the L2 default build has not been synthesized since the request array of the L2 replay queue was cut to the fields that the main pipe reads (tag, opcode and address, 36 by 58 bits at the default build), which keeps it under the 4,096 bits above which an array must sit behind an SRAM wrapper.
 - Layout: ``make pnr`` has not been run to completion for any block. The L1 default is about 263,000 cells, past the 40,000 at which units are laid out one by one. The MSHR file was routed with no router DRC violations, but its post-route timing was not reported. Units that take type parameters need build wrappers before the flow can take them, and the data array (about 61,000 cells) and store-merge buffer (about 43,000) must be split first.
 - CI time: one ``.ci/run`` took 51 minutes on the development machine with a second run beside it, against the aim of about half an hour. It has not been timed alone.

@@ -24,7 +24,7 @@ Failing tests
    * - ``top_b4_long_busy``
      - the ACE checker stopped on a second transaction to a line that already had one outstanding from the same cache. The cause found in ``top_long_errors`` and the two L2 random tests (RACKs sent in install order rather than in the order of the reads' last R beats, so the checker paired a RACK with the wrong read) is fixed, but this test has not been rerun at build 4 since
    * - ``top_b6_rand_c2``, ``top_b6_snoop_matrix``, ``top_b6_long_*``
-     - the testbench at build 6 (16 ways, 128-byte lines, 32 MSHRs) still does not compile within the 12-minute build budget. The random fill of the SRAM models is no longer unrolled, which took the generated C++ from 198 MB to 43 MB, but the C++ compile still runs past the budget
+     - the testbench at build 6 (16 ways, 128-byte lines, 32 MSHRs) still does not compile within the 12-minute build budget on the shared development machine. The bank write queue lookup, the SECDED decoder and the RAM models' random fill no longer unroll per way and per bank, which took the generated C++ from 75 MB to 45 MB (build 0 generates 24 MB). Built with a 25-minute limit while the machine ran about 18 jobs on 8 cores, the build took 23 minutes of wall time, against 14.5 minutes for build 0 at the same time, and ``top_b6_rand_c2`` and ``top_b6_snoop_matrix`` then passed. With the 12-minute budget on the same loaded machine the build was stopped twice, the second time with the RAM backdoor of the testbench no longer inlined per RAM and the slow-path C++ compiled at -O0. The build has not been timed on a quiet machine, and the long tests have not been run at build 6
    * - ``feat_ecc_rand_double``
      - a line poisoned while SharedDirty answered a CleanInvalid with WasUnique and Error (seed 309, cache 3, line 0x100040), where the specification (Snoops) gives Error alone, because the line is held Shared. A poisoned Shared state now keeps that attribute and the snoop table's unit test (``pipe_snoop_resp``) passes, but this test has not been rerun with the top-level checker that knows poisoned lines
    * - ``feat_pf_stream``
@@ -67,16 +67,16 @@ Not built or not measured
 - Second review S2 in the L2 top: the probe table's reprobe of a grant made after an early probe is unit-tested, and ``l2tb_s2_grant_after_probe_b1`` sends invalidating snoops 0 to 15 cycles after an L1's request of a line the L2 holds, and counts the grants whose first beat falls between the AC handshake and the CR (6 of 16 in the last run). The inclusion checks then cover the reprobe. The probe table's unit test runs the early-probe mode without the stage-4 answer, which only the L2 tests reach.
 - Second review S3: a fill answered with PassDirty and an error installs the line poisoned (``top_m_poisoned_fill_store``, unit test ``mshr_*``), and ``feat_flush_poison`` flushes and cleans a poisoned line. The ACE checker learns that a line is poisoned only from such a fill or from a snoop answer with Error that keeps a dirty line, because poisoning itself is not seen at the ports. A Unique line that may be dirty and answers with Error and keeps its copy stays only possibly dirty in the checker, because a clean line with an uncorrectable word answers the same bits.
 - ECC repairs in the L1 main pipe (the repair and scrub operation, tag repair from the other copy, poisoned ways, cancelled accesses and the error events) have no unit test of their own. They are checked at the top level by the ECC feature tests.
-- A main-pipe access that reads an uncorrectable word is cancelled in stage 3 from the decoded data, and a repair's tag write and corrected-line write are chosen there too. This puts the data-RAM read and SECDED decode in front of the tag write enable, the MSHR command and the eviction allocation. ``make synth`` has not been run on it.
+- A main-pipe access that reads an uncorrectable word is cancelled in stage 3 from the decoded data, and a repair's tag write and corrected-line write are chosen there too. This puts the data-RAM read and SECDED decode in front of the next main-pipe read enable and the data macro address. In ``make synth`` of fa94b6f it is the worst path, +160.8 ps at the slow corner without wires, less than the 10% of the period we keep as margin after synthesis (``doc/timing.rst``), and we expect it to fail after placement.
 - A load whose word is uncorrectable in a line that is not poisoned replays until its repair has run. The repair goes ahead of every main-pipe source except fill installs, but the specification gives no bound for that wait.
 - A posted store dropped on a poisoned way or set is logged as POISON but is not reported to the next fence.
 - A fill answered with PassDirty, IsShared and an error installs the line poisoned Unique, although other caches may hold it Shared. Only a repair keeps the Shared attribute of a line it poisons. The L2 has no poisoned Shared state at all.
 - The top-level monitor accepts, for any snoop whose CR follows an AW of its line, an answer from the line as it was before that write, without checking that the snoop came before AWVALID. With R errors on, stores that a failed fill may have dropped are counted as possibly dropped, which weakens the load checks of those runs. The store-merge-buffer-full and replay-queue-full cover points are read from a held-off store or load channel, which stands in for them.
 - ECC at the top level: errors are injected by a testbench backdoor into the behavioral SRAM models (see the verification notes). The random ECC tests cannot tell which injected flips a hit consumed, so they check that no error is returned as good data and count the reports per set, not per flip.
-- Timing: the RTL as finally merged has not been synthesized. The last whole-L1 ``make synth`` run, on RTL before the drain claim and the ECC repair operation, met 2.5 ns with +148 ps at the slow corner, without wires, and its tightest paths still start at the main tag RAM and end in the bank write queues and the data macro enables (``doc/timing.rst``). The data macro chip enable and address still follow the tag compare, and no path has been timed after placement.
+- Timing: the last whole-L1 ``make synth`` run (fa94b6f) met 2.5 ns at the slow corner without wires, worst setup slack +160.8 ps and hold +30.8 ps. Its worst path is the stage-3 ECC cancel above. The bank queue read change (3e4de97) and the store-merge buffer reads (4087157) were synthesized unit by unit only, and no whole-L1 run covers the RTL after them.
 - Area: the snoop unit keeps one line of CD data per AC slot. With three line buffers, taken at dispatch, it is about 14,000 cells smaller, but ``top_rand_c2`` (seed 102) then fails with an SC that succeeds without its reservation. The cause is not diagnosed.
-- Synthesis: the L2 default build has not been synthesized since the request array of the L2 replay queue was cut to the fields that the main pipe reads (tag, opcode and address, 36 by 58 bits at the default build), which keeps it under the 4,096 bits above which an array must sit behind an SRAM wrapper.
-- Layout: ``make pnr`` has not been run to completion for any block. The L1 default is about 263,000 cells, past the 40,000 at which units are laid out one by one. The MSHR file was routed with no router DRC violations, but its post-route timing was not reported. Units that take type parameters need build wrappers before the flow can take them, and the data array (about 61,000 cells) and store-merge buffer (about 43,000) must be split first.
+- Synthesis: the L2 default build has no synthesis result yet. Since the request array of the L2 replay queue was cut to the fields that the main pipe reads (tag, opcode and address, 36 by 58 bits at the default build), it passes Yosys's memory check, but the run on 9a83027 had not finished mapping cells when these notes were written.
+- Layout: ``make pnr`` has not been run to completion for any block. The L1 default is about 259,000 cells, past the 40,000 at which units are laid out one by one. On the RTL of 4087157 only the bank write queue (+934 ps) and the main pipe were taken to global placement (``doc/timing.rst``), and the main pipe needs 12% utilization for its 5,484 pins. The MSHR file was routed earlier with no router DRC violations, but its post-route timing was not reported. Units that take type parameters need build wrappers before the flow can take them, and the data array (about 62,000 cells) must be split first.
 - CI time: one ``.ci/run`` took 51 minutes on the development machine with a second run beside it, against the aim of about half an hour. It has not been timed alone.
 - Line and branch coverage has not been measured (``make coverage`` was not run). Mutant rows 6, 11, 15, 19, 20 and 27 are held out of CI for want of a test that catches them (``doc/mutants.rst``).
 - The L1 and L2 tops repeat large wiring blocks (the instantiation of the shared units), and the L2 main pipe (``dz_pipe_l2_main_decide.sv``) repeats parts of the lookup of the L1 main pipe. A shared unit-wiring layer would remove most of it.

@@ -55,37 +55,37 @@ Before placement the clock is ideal and nets have no wire load. Resets are not b
 Results
 =======
 
-Two runs of the L1 default build are recorded. The earlier one was taken before the line-sized state was reduced, on RTL recorded at 5aa0197. Some of its units differ from the RTL of that commit (replay queue, main pipe, load pipe, ACE master), so that RTL was a little older, but the snoop unit and the data array were the same as at 566a9bb. The later run is on 24c61bd.
+The L1 default build was last synthesized on fa94b6f, which is the RTL of f143f0e with the bank write queue that looks up without an age search (see Line-sized state). The earlier column is the run on 24c61bd. The later changes to the bank queue's bypass read (3e4de97) and to the store-merge buffer's reads (4087157) were measured unit by unit, not in a whole-L1 run.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
-     - Earlier run
      - 24c61bd
+     - fa94b6f
    * - cells
-     - 263,279 (263,167 standard cells and 112 macros)
      - 222,919 (222,807 standard cells and 112 macros)
+     - 259,394 (259,282 standard cells and 112 macros)
    * - flip-flops
-     - 28,346
      - 26,742
+     - 29,308
    * - area
-     - 69,670 µm² (standard cells 32,244 µm², macros 37,426 µm²)
      - 66,182 µm² (standard cells 28,756 µm², macros 37,426 µm²)
+     - 70,080 µm² (standard cells 32,654 µm², macros 37,426 µm²)
    * - macros
      - 96 ``fakeram7_256x32`` (data banks), 16 ``fakeregfile_128x64`` (tag arrays)
      - the same
    * - worst setup slack (WC)
-     - +38 ps
      - -183 ps
+     - +160.8 ps
    * - failing setup endpoints (WC)
-     - none
      - 290 in 3 groups
+     - none
    * - worst hold slack (BC, ideal clock)
      - +31 ps
-     - +31 ps
+     - +30.8 ps
 
-The design is well past 40,000 cells, so it cannot be laid out whole in one run (see Layout below).
+Between the two runs the main pipe gained the drain claim and the ECC repair operation, the replay queue and the eviction buffer grew, and the snoop unit went back to one CD line per AC slot, so the cell count rose although the bank queues and the snoop unit had shrunk in between. The design is well past 40,000 cells, so it cannot be laid out whole in one run (see Layout below).
 
 Cells by unit
 -------------
@@ -95,125 +95,127 @@ Cells by unit
 
    * - Instance
      - Module
-     - Earlier run
      - 24c61bd
+     - fa94b6f
    * - ``u_data``
      - ``dz_data_array`` (8 bank write queues, 96 macros)
-     - 91,068
      - 60,714
+     - 78,166
    * - ``u_smb``
      - ``dz_smb_buffer``
-     - 42,714
      - 42,624
+     - 41,310
    * - ``u_replay``
      - ``dz_pipe_replay``
-     - 19,128
      - 22,750
+     - 25,451
+   * - ``u_snoop``
+     - ``dz_snoop_unit``
+     - 12,822
+     - 23,920
    * - ``u_evict``
      - ``dz_evict_buffer``
      - 16,949
-     - 16,949
+     - 19,692
    * - ``u_main``
      - ``dz_pipe_main``
-     - 14,252
      - 14,091
-   * - ``u_snoop``
-     - ``dz_snoop_unit``
-     - 26,295
-     - 12,822
+     - 18,666
    * - ``u_mshr``
      - ``dz_mshr_file``
      - 11,972
-     - 11,972
+     - 11,957
    * - ``u_bypass``
      - ``dz_ace_bypass``
      - 10,769
-     - 10,769
+     - 10,717
    * - ``u_ace``
      - ``dz_ace_master``
-     - 5,901
      - 5,779
-   * - ``u_core_if``
-     - ``dz_pipe_core_if``
-     - 5,093
-     - 5,088
+     - 5,777
    * - ``u_cache``
      - ``dz_l1_cache`` (top-level logic only)
-     - 4,807
      - 4,853
+     - 4,826
    * - ``u_amo``
      - ``dz_amo_unit``
      - 4,365
-     - 4,365
+     - 4,348
+   * - ``u_core_if``
+     - ``dz_pipe_core_if``
+     - 5,088
+     - 3,877
    * - ``u_load``
      - ``dz_pipe_load``
-     - 2,852
      - 3,028
+     - 3,018
    * - ``u_tag_load``, ``u_tag_main``
      - ``dz_tag_array`` (8 macros each)
      - 2,406 each
-     - 2,406 each
+     - 2,100 each
    * - ``u_regs``
      - ``dz_apb_regs``
      - 1,437
-     - 1,437
+     - 1,634
+   * - ``u_scrub``
+     - ``dz_data_scrub``
+     - not listed
+     - 925
    * - ``u_maint``
      - ``dz_maint_engine``
      - 866
-     - 866
+     - 910
 
-The snoop unit and the eight bank write queues together went from about 97,000 to about 53,000 cells at 24c61bd. The snoop unit's part of that (about 13,500) has since been given back, see Line-sized state. The bank write queues went from about 8,900 cells each to 5,049 at 24c61bd.
+At fa94b6f the data array holds eight bank queues of 7,168 to 7,177 cells each (57,409 together), 14,783 cells of its own logic and twelve SECDED decoders of 490 cells. Each queue still read a 65-bit word for every way there. From 3e4de97 the queue exports its entries and the per-way slots, and the data array reads the load-pipe words once, after the bank select. Synthesized alone, the data array went from 64,713 to 61,651 cells with these two changes (see Line-sized state).
 
 Critical paths
 --------------
 
-Paths are grouped by start and end register with bit indices removed. Every path with less than 500 ps of slack at WC starts at the read data of the main tag copy (``u_tag_main``, ``fakeregfile_128x64``) and runs through the tag compare and the stage-2 decision of the main pipe to its data-read enable (``mp_rd_en``) and the bank arbitration in ``u_data``.
+Paths are grouped by start and end register with bit indices removed. At fa94b6f every path with less than 500 ps of slack at WC starts at a read-context register of the data array: the main-pipe read way (``u_data/mp_way_q``) or the load-pipe bank (``u_data/lp_bank_q``). One group has less than 250 ps (10% of the period).
 
 .. list-table::
    :header-rows: 1
 
-   * - End (``u_data/gen_bank[*].u_queue`` unless named)
-     - Earlier run, slack (ps)
-     - 24c61bd, slack (ps)
-     - 24c61bd, endpoints
-   * - lookup select registers (``select_q``; earlier ``lp_index_q``, ``mp_index_q``)
-     - +350 to +453
-     - -183
-     - 256
-   * - main-pipe bypass hit (``mp_hit_q``)
-     - +426
-     - -101
+   * - Start
+     - End
+     - Slack (ps)
+     - Endpoints
+   * - ``u_data/mp_way_q``
+     - data macro address (``fakeram7_256x32/addr_in``)
+     - +160.8
+     - 768
+   * - ``u_data/mp_way_q``
+     - bank queue main-pipe space flag (``main_space_o``)
+     - +267.4
      - 8
-   * - load-pipe bypass hit (``lp_hit_q``)
-     - +350
-     - -24
-     - 32
-   * - queue entries and head word (``entries_q``)
-     - +38
-     - not on a late path
-     - 0
-   * - main-pipe space flag, count, read pointer, valid bits, head age
-     - +64 to +170
-     - +113 to +184
-     - 192
-   * - data macro chip enable and address
-     - +197 to +252
-     - +153 to +168
-     - 864
+   * - ``u_data/mp_way_q``
+     - data macro chip enable (``ce_in``)
+     - +299.4
+     - 96
+   * - ``u_data/mp_way_q``
+     - bank queue registers (lookup slots, valid and shadow bits, pointers, count, age)
+     - +308.3 to +367.7
+     - 472
+   * - ``u_data/mp_way_q``
+     - MSHR free count, load-pipe grant, tag RAM write data
+     - +353.3 to +426.1
+     - 85
+   * - ``u_data/lp_bank_q``
+     - replay queue payload and wait registers
+     - +371.0 to +465.2
+     - 1,214
 
-At 24c61bd a drain only steps the read pointer, so the 4,712 entry flops that had 38 ps of margin are off the late path. The new failure is in the lookup: the late lookup enables chose between the load-pipe and main-pipe set matches before the youngest-entry search of each way, so the search waited for the tag compare. a58ef89 resolves both lookups from their early sets and leaves only a 2 to 1 choice and the register load on the late enables, the same depth as the index registers of the earlier run (+350 ps and up). We proved the queue of a58ef89 equivalent to that of 24c61bd with Yosys (``equiv_simple -seq 2`` and ``equiv_induct``, all 2,013 points, with the two pipes never looking up one bank in the same cycle, as the arbitration ensures). A later ``make synth`` run, on RTL with the queues of a58ef89 and three snoop line buffers but without the drain claim of the main pipe, met 2.5 ns: 227,401 cells, worst setup slack +148 ps at WC with no failing endpoint, and hold +30.8 ps at BC. Its paths with less than 250 ps of margin all start at the main tag RAM and end at the bank queue space flag (+148 ps), the data macro enable (+188 ps), the queue count (+202 ps) and the lookup registers (+215 ps). The RTL as finally merged, with the drain claim, the ECC repair operation and one snoop line per slot, has not been synthesized.
-
-The drain decision still waits for the tag RAM, the ECC decode, the compare and the main-pipe decision in one cycle, and it reaches 96 macros. We expect it to fail after placement unless the drain is decided from registered information, for example a main-pipe claim of the banks that the operation in stage 2 may read.
+The worst path is the main pipe's stage-3 ECC cancel. It leaves the way register, selects the way's RAM output, decodes it (about 860 ps to the double-error flag), cancels the operation in ``u_main.u_commit`` (about 1,320 ps), goes through the stage-2 decision in ``u_main.u_decide`` and the bank arbitration of ``u_data`` (about 1,790 ps), and reaches the address pins of the data macros. Its last net drives twelve macro pins with 431 ps of slew, so placement will buffer it, but the depth from the decode to the next read enable stays. It has less than 10% of the period as margin, and it is the path expected to fail after placement. Moving the cancel off this path needs either a fifth main-pipe stage or a cancel decided from registered information, and that change is not in this RTL. The tag-RAM paths that were worst at 24c61bd now have more than 500 ps of margin.
 
 Ports
 -----
 
-No port path is critical. The worst one is combinational from ``apb_req_i`` to ``apb_rsp_o`` in the APB registers, with +565 ps of slack.
+No port path is critical. The worst one is combinational from ``apb_req_i`` to ``apb_rsp_o`` in the APB registers, with +494.7 ps of slack at fa94b6f.
 
 Line-sized state
 ================
 
-Line-sized state is kept in flip-flops only where it is read in parallel. Every array over 4,096 bits already sits on a macro behind the SRAM wrappers, and the buffers below stay under that size, so the work here is on how much they hold and how they are read. The figures in this section come from ``make synth SYNTH_TOP=<unit>`` (the unit alone at the L1 default, through ``syn/wrap/dz_snoop_build.sv`` for the snoop unit), before and after each change on otherwise identical RTL.
+Line-sized state is kept in flip-flops only where it is read in parallel. Every array over 4,096 bits already sits on a macro behind the SRAM wrappers, and the buffers below stay under that size at the L1 default, so the work here is on how much they hold and how they are read. The figures in this section come from ``make synth SYNTH_TOP=<unit>`` (the unit alone at the L1 default, through ``syn/wrap/dz_snoop_build.sv`` for the snoop unit), before and after each change on otherwise identical RTL.
 
 .. list-table::
    :header-rows: 1
@@ -226,46 +228,84 @@ Line-sized state is kept in flip-flops only where it is read in parallel. Every 
      - 27,177 cells, 4,910 flops
      - 12,859 cells, 2,377 flops
      - 566a9bb, a0c1265
-   * - ``dz_data_bank_queue`` (one of eight)
+   * - ``dz_data_bank_queue`` (one of eight, shifting entries to one-hot pointers)
      - 8,541 cells, 628 flops
      - 5,540 cells, 671 flops
      - a0c1265, a58ef89
-   * - ``dz_smb_buffer``
+   * - ``dz_data_bank_queue`` (lookup without an age search, bypass read moved out)
+     - 5,540 cells, 671 flops
+     - 4,206 cells, 659 flops
+     - f143f0e, 3e4de97
+   * - ``dz_data_array`` (with its eight queues and 96 macros)
+     - 64,713 cells, 5,373 flops
+     - 61,651 cells, 5,277 flops
+     - f143f0e, 3e4de97
+   * - ``dz_smb_buffer`` (AND-OR reads)
      - 43,529 cells, 5,074 flops
-     - not changed
-     - e85d3bc
+     - 37,460 cells, 5,074 flops
+     - e85d3bc (the same buffer as at f143f0e), 4087157
    * - ``dz_pipe_replay``
      - 23,093 cells, 3,452 flops
      - not changed
      - e85d3bc
 
-The snoop unit kept one line of CD data per AC slot, eight lines at the L1 default. It now has three line buffers (fewer when the queue has fewer slots), because the line on CD, one answered line behind it and one in the main pipe are enough to keep CD busy with back-to-back lines. A slot takes a buffer when it is loaded into the main-pipe request register and gives it back on a retry, on an answer without DataTransfer, or when it retires. A buffer is kept free for each of the two oldest slots that has none, because only those can owe the next CR, so the oldest snoop is never held back by buffers and the resend bound of the snoop checker still holds. Only younger snoops can wait for a buffer. With three buffers the snoop unit's own tests, its proof (``snoop.prove_s2``) and the snoop, stream and load-store rate top-level tests pass, but ``top_rand_c2`` (random, seed 102) fails with an SC that succeeds without its reservation, while it passes with one buffer per slot. The cause is not diagnosed, so the unit now keeps one buffer per slot (``Lines = Slots``), which dispatches exactly as before, and the saving above is not in the current RTL.
+The snoop unit kept one line of CD data per AC slot, eight lines at the L1 default. With three line buffers taken at dispatch it is about 14,000 cells smaller, but ``top_rand_c2`` (random, seed 102) then fails with an SC that succeeds without its reservation, so the unit keeps one buffer per slot (``Lines = Slots``) and that saving is not in the current RTL.
 
-Each bank write queue holds eight entries of set, way, one 64-bit word and its poison bit. The entries used to shift toward the head on every drain, and every read port (the head, four load-pipe ways and the main-pipe way) was a binary index into them. Entries now stay where they were pushed under one-hot read and write pointers, so a drain only rotates the read pointer. Every read port is an AND-OR of the entries under a one-hot select, and the youngest match of each way is registered as one-hot. The main pipe and the load pipe never look up one bank in the same cycle, so both lookups are resolved in full and share the lookup registers, and the main-pipe word is taken from the load-pipe word of its way.
+Each bank write queue holds eight entries of set, way, one 64-bit word and its poison bit, and it is looked up by the load pipe for every way of one set and by the main pipe for one way. Entries stay where they were pushed under one-hot read and write pointers, so a drain only rotates the read pointer and the head is an AND-OR of the entries. A push marks every older entry of its set and way as shadowed, so each set and way has at most one live entry and a lookup is a set compare per entry, a way decode and an OR, with no youngest-entry search. The lookup registers hold a 3-bit slot per way. The queue exports its entries and these slots, and the data array picks the load-pipe bank first and then reads one word per way, so the per-way multiplexers exist once and not once per bank. The main pipe's word is still read inside each queue. At build 6 (16 ways, 128-bit banks) the queues were also the largest part of the simulation model, and with these changes the C++ that Verilator generates for the top-level testbench at build 6 went from 75 MB to 45 MB.
 
-The store-merge buffer and the replay queue still read their payload with binary indices. In the store-merge buffer these are the line-wide entry read for the main pipe (8 to 1 over 576 bits) and the bank slice of every entry for load forwarding. The replay queue reads about 3,000 payload bits through two issue ports with the binary index of its pick, although the pick is one-hot already. Both stay below 4,096 bits per array and have several read ports, so flops remain the right storage, and the same AND-OR reads are the next step for both. The store-merge buffer is the largest unit of the L1 after these changes.
+In the store-merge buffer the line-wide entry read for the main pipe (8 to 1 over 576 bits) and the bank slice of every entry for load forwarding are AND-OR reads under decoded selects from 4087157. The replay queue still reads about 3,000 payload bits through two issue ports with the binary index of its pick, although the pick is one-hot already. Both stay below 4,096 bits per array and have several read ports, so flops remain the right storage.
 
 L2 default build
 ================
 
-``make synth SYNTH_TOP=dz_l2_build SYNTH_BUILD=1`` on the RTL of a58ef89 stops in Yosys before any cell is mapped, with "Synthesized memory size 4096 exceeds SYNTH_MEMORY_MAX_BITS". The request array of the L2 replay queue (``acq_q`` in ``dz_pipe_l2_replay``, 36 rows of 322 bits, 11,592 bits) is left to inference instead of sitting behind an SRAM wrapper. Every other inferred array of the L2 is at most 2,104 bits. The L2 default therefore has no cell count and no timing yet. We did not raise the flow's limit to get figures anyway, because the result would not be the design that is taped out.
+``make synth SYNTH_TOP=dz_l2_build SYNTH_BUILD=1`` on the RTL of a58ef89 stopped in Yosys before any cell was mapped, because the request array of the L2 replay queue (``acq_q`` in ``dz_pipe_l2_replay``, 36 rows of 322 bits) was left to inference. From 17acfbe the queue keeps only the tag, opcode and address of each acquire (36 by 58 bits), which the main pipe reads, and every inferred array of the L2 is under 4,096 bits.
+
+``make synth SYNTH_TOP=dz_l2_build SYNTH_BUILD=1`` was started on the RTL of 9a83027. It passed the memory check and was still mapping the units to cells after 50 minutes on the shared machine when these notes were written, so the L2 default still has no cell count, no cells per unit and no timing.
 
 Layout
 ======
 
-A block is laid out whole only up to 40,000 cells. The L1 default build has 263,279 cells, and even the smallest corner build (``Build=2``: 2 ways, 16 sets, 32-byte lines) synthesized to 132,129 on slightly older RTL, because its arrays become flip-flops and the queue depths do not shrink with it. The L1 is therefore laid out unit by unit at the default build, from the same ``syn/config.mk`` and ``syn/constraint.sdc``. A unit is the top of its own run, and its ``Cfg`` parameter keeps its default, the L1 default build.
+A block is laid out whole only up to 40,000 cells. The L1 default build has 259,394 cells at fa94b6f, and even the smallest corner build (``Build=2``: 2 ways, 16 sets, 32-byte lines) synthesized to 132,129 on older RTL, because its arrays become flip-flops and the queue depths do not shrink with it. The L1 is therefore laid out unit by unit at the default build, from the same ``syn/config.mk`` and ``syn/constraint.sdc``. A unit is the top of its own run, and its ``Cfg`` parameter keeps its default, the L1 default build.
 
 ``make pnr`` runs the units in ``PNR_UNITS`` through the flow up to ``PNR_STAGE`` (``finish`` unless given). For example, ``make pnr PNR_UNITS=dz_mshr_file PNR_STAGE=place`` stops one unit after detailed placement, and ``PNR_STAGE=gp`` stops after global placement and times the unit at WC with wires estimated from the placement (``syn/place_timing.tcl``, report ``place_gp_summary.txt``). The input and output delays of the SDC then apply at the unit's ports, which gives each side of a unit boundary 30% of the cycle.
 
 Two limits remain:
 
 - Units that take type parameters cannot be the top of a run, because the flow sets only integer parameters. The snoop unit has a wrapper (``dz_snoop_build`` in ``syn/wrap``) and can be named in ``PNR_UNITS``. ``dz_ace_master``, ``dz_ace_bypass``, ``dz_pipe_core_if``, ``dz_amo_unit``, ``dz_maint_engine`` and ``dz_apb_regs`` still need one.
-- ``dz_data_array`` has 60,714 cells with its 96 macros at 24c61bd, of which its eight bank write queues hold about 40,000. It needs splitting (for example, the queues as their own runs) before it fits the 40,000-cell rule, and it is not in ``PNR_UNITS`` yet. ``dz_smb_buffer`` is at 42,624 cells, just over the line.
+- ``dz_data_array`` has 61,651 cells with its 96 macros at 3e4de97, of which its eight bank write queues hold about 34,000. It needs splitting (for example, the queues as their own runs) before it fits the 40,000-cell rule, and it is not in ``PNR_UNITS`` yet. ``dz_smb_buffer`` is at 37,460 cells since 4087157, under the line.
 
-Runs
-----
+Global placement
+----------------
 
-Two units were run through the flow with this config, on RTL a little older than the synthesis figures above, with ``NUM_CORES`` at 3 (MSHR file) and 1 (tag array). Slack is the worst over both corners from the flow's report at the end of each stage, with estimated wire parasitics after placement and global routing, and with propagated clocks from CTS on.
+The units below were taken through floorplan and global placement with ``make pnr PNR_STAGE=gp`` on the RTL of 4087157, one run at a time with ``NUM_CORES=2``, and timed at WC with wire parasitics estimated from the placement and an ideal clock. Port delays are those of the SDC (30% of the cycle on each side of the unit).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Instances after placement
+     - Utilization
+     - Worst setup slack (WC)
+     - Worst path
+   * - ``dz_data_bank_queue``
+     - 5,039
+     - 40%
+     - +934.1 ps, no failing endpoint
+     - main-pipe way register to the main-pipe bypass data port (``mp_way_q`` to ``mp_data_o``)
+   * - ``dz_pipe_main``
+     - not finished
+     - 12%
+     - not measured
+     - global placement was still iterating when these notes were written (overflow about 0.6 after 660 iterations)
+
+``dz_pipe_main`` has 5,484 ports, most of them line-wide data, and at 40% utilization the die edge has room for 3,072 pins, so the flow stops at pin placement. Its run uses ``CORE_UTILIZATION=12``, which gives the die the perimeter its pins need. The other units of ``PNR_UNITS`` (store-merge buffer, replay queue, eviction buffer, load pipe, MSHR file, tag array) and the snoop unit were not run on this RTL, for lack of time on a shared machine. The store-merge buffer run was started and stopped during synthesis.
+
+No unit has been routed on this RTL. Global placement does not buffer the clock or the resets and does not repair long wires, so these figures are an estimate before timing repair.
+
+Earlier runs
+------------
+
+Two units were run further through the flow with this config, on RTL older than any synthesis figure above, with ``NUM_CORES`` at 3 (MSHR file) and 1 (tag array). Slack is the worst over both corners from the flow's report at the end of each stage, with estimated wire parasitics after placement and global routing, and with propagated clocks from CTS on.
 
 .. list-table::
    :header-rows: 1
@@ -291,4 +331,4 @@ Two units were run through the flow with this config, on RTL a little older than
 
 Both floorplans are at 40% utilization, and the tag array's eight macros were placed by the flow's macro placer with a 2 µm halo. No setup or hold violation was reported at any finished stage.
 
-The other units were not run. No block has a post-route timing report yet, so setup and hold slack after routing at both corners is still open for every unit, and only the MSHR file has finished detailed routing (with no router DRC violation; the count of unrouted nets was not checked). The L2 default did not get through synthesis (see L2 default build above). No unit was taken through floorplan and global placement on the RTL of these changes. The ``PNR_STAGE=gp`` stop exists but has not been run.
+No block has a post-route timing report yet, so setup and hold slack after routing at both corners is still open for every unit, and only the MSHR file has finished detailed routing (with no router DRC violation; the count of unrouted nets was not checked).

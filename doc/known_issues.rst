@@ -21,6 +21,8 @@ Failing tests
      - a device load returns bytes that only a failed device SC of the same core wrote, so the failed SC's write reached memory. The test got past its earlier ACE checker stop when RACKs were put in R-last order (see the ``top_b4_long_busy`` row), and this is the first failure after it. Not yet traced
    * - ``top_long_mix_b``
      - passed before RACKs were put in R-last order. With that timing change a load returns a value newer than one that a later load of the same core returned, the class of the ``top_long_phantom`` failures. Not yet traced
+   * - ``top_b7_long_mix``
+     - besides the load-order failure above, the run stops on the one-transaction-per-line assertion of the ACE master: cache 1 issues an AR of line 0x104000 one cycle after the AW of the WriteBack that a CBO_INVAL of that line made, with no B yet (cycle 118,324). The AR's kind is not printed because the run stops first. Not yet traced
    * - ``top_b4_long_busy``, ``top_b4_long_phantom``, ``top_long_atomics``, ``top_b2_long_reset``
      - load-order failures of the classes above, which the timing of RACKs in R-last order exposes (``top_b2_long_reset``: the zeros of a younger CBO_ZERO, and an AMO that returns a value older than its own core's earlier write): at build 4 a 16-byte load returns bytes newer than a later load saw and a load returns the zeros of a younger CBO_ZERO of its own core (``long_busy``), and a 32-byte load returns the bytes of a younger AMO of its own core (``long_phantom``). ``top_long_atomics`` shows the younger CBO_ZERO case at build 0. ``top_b4_long_phantom``, ``top_long_atomics`` and ``top_b2_long_reset`` passed before that change. A CBO_ZERO that waited for older loads of its line in replay removed the build-0 case but could wait for ever (``top_b4_long_errors`` hung), so it was taken out again. Not yet traced
    * - ``top_b6_rand_c2``, ``top_b6_snoop_matrix``, ``top_b6_long_*``

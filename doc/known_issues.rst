@@ -21,8 +21,10 @@ Failing tests
      - a device load returns bytes that only a failed device SC of the same core wrote, so the failed SC's write reached memory. The test got past its earlier ACE checker stop when RACKs were put in R-last order (see the ``top_b4_long_busy`` row), and this is the first failure after it. Not yet traced
    * - ``top_long_mix_b``
      - passed before RACKs were put in R-last order. With that timing change a load returns a value newer than one that a later load of the same core returned, the class of the ``top_long_phantom`` failures. Not yet traced
-   * - ``top_b4_long_busy``
-     - the ACE checker stopped on a second transaction to a line that already had one outstanding from the same cache. The cause found in ``top_long_errors`` and the two L2 random tests (RACKs sent in install order rather than in the order of the reads' last R beats, so the checker paired a RACK with the wrong read) is fixed, but this test has not been rerun at build 4 since
+   * - ``top_b7_long_mix``
+     - besides the load-order failure above, the run stops on the one-transaction-per-line assertion of the ACE master: cache 1 issues an AR of line 0x104000 one cycle after the AW of the WriteBack that a CBO_INVAL of that line made, with no B yet (cycle 118,324). The AR's kind is not printed because the run stops first. Not yet traced
+   * - ``top_b4_long_busy``, ``top_b4_long_phantom``, ``top_long_atomics``, ``top_b2_long_reset``
+     - load-order failures of the classes above, which the timing of RACKs in R-last order exposes (``top_b2_long_reset``: the zeros of a younger CBO_ZERO, and an AMO that returns a value older than its own core's earlier write): at build 4 a 16-byte load returns bytes newer than a later load saw and a load returns the zeros of a younger CBO_ZERO of its own core (``long_busy``), and a 32-byte load returns the bytes of a younger AMO of its own core (``long_phantom``). ``top_long_atomics`` shows the younger CBO_ZERO case at build 0. ``top_b4_long_phantom``, ``top_long_atomics`` and ``top_b2_long_reset`` passed before that change. A CBO_ZERO that waited for older loads of its line in replay removed the build-0 case but could wait for ever (``top_b4_long_errors`` hung), so it was taken out again. Not yet traced
    * - ``top_b6_rand_c2``, ``top_b6_snoop_matrix``, ``top_b6_long_*``
      - the testbench at build 6 (16 ways, 128-byte lines, 32 MSHRs) still does not compile within the 12-minute build budget on the shared development machine. The bank write queue lookup, the SECDED decoder and the RAM models' random fill no longer unroll per way and per bank, which took the generated C++ from 75 MB to 45 MB (build 0 generates 24 MB). Built with a 25-minute limit while the machine ran about 18 jobs on 8 cores, the build took 23 minutes of wall time, against 14.5 minutes for build 0 at the same time, and ``top_b6_rand_c2`` and ``top_b6_snoop_matrix`` then passed. With the 12-minute budget on the same loaded machine the build was stopped twice, the second time with the RAM backdoor of the testbench no longer inlined per RAM and the slow-path C++ compiled at -O0. The build has not been timed on a quiet machine, and the long tests have not been run at build 6
    * - ``feat_ecc_rand_double``
@@ -35,12 +37,12 @@ Failing tests
      - a snoop to a line that is dirty in the L2 and in no L1 (after a PutDirty) is answered 9 cycles after AC against 8, for every snoop type. Lines held clean by the L2 alone, or by an L1, are answered within 8
    * - ``l2tb_snoop_busy_b1``
      - under saturating inner-port traffic the worst CR comes 42 cycles after AC against 32 (59 in an earlier run), with the L1s answering probes within 3 cycles when no Put is queued ahead of the answer
-   * - ``l2tb_s6_poison_b1``
-     - the L2 answers as the specification gives: ReadUnique W P E D, ReadShared W S E D with the line kept, CleanInvalid W E with the line kept, and later Gets of a kept line get ``DZ_ERR_ECC``. A ReadShared of a dirty L2 line with an uncorrectable word is answered W S E D, and the line stays SharedDirty with the bad word because the L2 repair is not built, so the final CleanInvalid takes it with P E D. The ACE monitor expects that line to be poisoned and held Unique after the W S E D answer and rejects the P E D
    * - ``l2tb_cbo_b1``, ``l2tb_rand_full_b1_s105``, ``l2tb_rand_full_b5_s505``
      - CBO requests on the inner port are answered with ``DZ_ERR_BUS`` (not built)
-   * - ``l2tb_ecc_double_b1``, ``l2tb_ecc_double_rand_b1``, ``l2tb_ecc_scrub_b1``, ``l2tb_ecc_set_poisoned_b1``, ``l2tb_flush_b1``
-     - the L2 has no repair operation, scrubber, error logging of ECC events or whole-cache flush yet. A clean line with a double-bit error is never fetched again, and a second Get of it does not finish. Nothing is logged, and a dirty line with a double-bit error is not poisoned, so it can be chosen as a victim (the eviction buffer's assertion against writing back a poisoned line fires) or taken by a snoop with P and E. The scrubber rewrites nothing, and a flush completes without writing back or invalidating anything
+   * - ``l2tb_ecc_double_b1``
+     - the test reads the error log right after the grant of a clean line with a double-bit error, but the L2 repair logs UE_DATA only after it has probed the L1 that took the errored grant, so the four clean-line errors are counted as unreported. A CBO Clean of a poisoned line is answered ``DZ_ERR_BUS`` because inner-port CBOs are not built
+   * - ``l2tb_ecc_double_rand_b1``
+     - with double-bit flips under random traffic the inclusion check fails from cycle 3374 of seed 45: L1 1 keeps a Shared copy of line 0x240140 that L2 0 does not hold on ACE. In the trace, L2 0 held the line with L1 0 and L1 1 sharing it, a snoop from L2 1 took it with an error (L2 1's fill was answered ``DZ_ERR_BUS`` at cycle 3188), and an Upgrade from L1 1 was granted with ``DZ_ERR_ECC`` at cycle 3362, after which L1 1 kept its Shared copy. Whether the snoop answer of a line with an uncorrectable word, the repair that follows it, or the check's model of a line left with an error is wrong has not been decided
 
 Cover points not hit
 ====================
@@ -57,9 +59,15 @@ Build 6 does not build, so none of its points is hit.
 Not built or not measured
 =========================
 
-- L2: CBOs on the inner port are answered with ``DZ_ERR_BUS`` and have no effect. NC and device acquires are tested from the ports by ``l2tb_uncached_b1`` (loads, stores and LR/SC pairs of up to 8 bytes, several in flight per L1, with the order of reads and writes of one ID checked on ACE) and the random mix. No test sends an access wider than the ACE bus or an R or B error to them, and ``dz_inner_uncached`` has no unit test of its own. The whole-cache flush, the repair operation, scrubbing, the write-back of corrected words, the invalidation of a clean line with an uncorrectable error and logging of data and tag errors (only bus errors are logged) are not built in the L2, and its SCRUB_EN, SCRUB_INTERVAL and ECC_CORR_EN have no effect. The stride prefetcher and its APB controls are not connected in the L2. Snoops that wait for the B of an eviction entry, and acquires that wait for a Put still in flight, are retried rather than woken. The snoop CR latency of 8 cycles is measured only at the default build, with L1 answers whose last transfer comes 2 cycles after the probe (``l2_smoke_b1``). At build 5 a four-beat answer with data takes longer than the assumed 3 cycles, and CR comes 9 cycles after AC.
-- L2 snoops: poisoned probe answers and an uncorrectable word in the L2's copy are tested by ``l2tb_s6_poison_b1``, which fails for the reason above. No test fills the probe table so that a snoop waits for room. A snoop that meets an acquire's or a victim's probe job of its line waits for it, which the random snoop tests reach, but no test counts how often.
-- L2 acquires: the ``DZ_ERR_ECC`` answer for a set whose ways are all poisoned is tested by ``l2tb_ecc_set_poisoned_b1``, which cannot poison a way until the repair is built. The acquire queue's wake-ups are checked by the unit tests ``l2_replay_*`` only, because the L2 tests keep one acquire per L1 in flight and never run out of MSHRs or ways.
+- L2: CBOs on the inner port are answered with ``DZ_ERR_BUS`` and have no effect. NC and device acquires are tested from the ports by ``l2tb_uncached_b1`` (loads, stores and LR/SC pairs of up to 8 bytes, several in flight per L1, with the order of reads and writes of one ID checked on ACE) and the random mix. No test sends an access wider than the ACE bus or an R or B error to them, and ``dz_inner_uncached`` has no unit test of its own. The stride prefetcher and its APB controls are not connected in the L2. Snoops that wait for the B of an eviction entry, and acquires that wait for a Put still in flight, are retried rather than woken. The snoop CR latency of 8 cycles is measured only at the default build, with L1 answers whose last transfer comes 2 cycles after the probe (``l2_smoke_b1``). At build 5 a four-beat answer with data takes longer than the assumed 3 cycles, and CR comes 9 cycles after AC.
+- L2 snoops: poisoned probe answers and an uncorrectable word in the L2's copy are tested by ``l2tb_s6_poison_b1``. No test fills the probe table so that a snoop waits for room. A snoop that meets an acquire's or a victim's probe job of its line waits for it, which the random snoop tests reach, but no test counts how often.
+- L2 reliability: the repair, the scrubber and the whole-cache flush are tested by ``l2_ecc_flush_*`` only, with single-bit flips in busy sets, one double-bit flip of an idle tag entry and both flush modes. No test makes an L2 data word uncorrectable, so the poisoning of a dirty line, the invalidation of a clean one, the probe of its L1 copies before that, and the wait of a flush for a repair are checked only by reading. ``CTRL.ECC_CORR_EN`` clear is not tested in the L2.
+- L2 victims: an acquire's victim is read in stage 3, after its tag has been written Invalid and its way given to the fill, so a victim read that finds an uncorrectable word cannot be undone. The eviction buffer then gets poisoned words for a write, which its assertion rejects, and in a build without assertions the words would be written with their byte strobes off (memory keeps its older data for them). The scrubber narrows the window, but only a victim read in stage 1 or a cancellable allocation would close it.
+- L2 grants: an acquire whose line has an uncorrectable word is granted with ``DZ_ERR_ECC`` at once, as the specification states for the L2, where the L1 rule waits for the repair, refetches a clean line and answers without an error. The directory records the L1 as a holder of the errored grant, so the repair probes it before it invalidates the line.
+- L2 flush: with INVALIDATE 0 the specification's WriteClean with the line kept is not built, because the L2 has no eviction entry that keeps its line until the B yet. An L1 that may hold the line Unique is probed to Shared instead of clean, and a dirty line then leaves with WriteBack and is invalidated, after its L1 copies are probed with invalidate. No data is lost, but the line leaves the L2 and the L1s, and the ACE write is a WriteBack. The walk issues one operation at a time (about 5 cycles per set and way). CBOs from the inner port do not wait for a running flush.
+- L2 poisoned states: a repair that finds an uncorrectable word in a SharedDirty line poisons it as ``DZ_STATE_PD``, the state of a line held Unique, because the L2 main pipe does not use the Shared poisoned state ``DZ_STATE_PS`` yet. Snoops of such a line answer with WasUnique set.
+- L2 Puts and probe answers that miss are dropped, also when the set has an uncorrectable tag entry that may hold their line. Reads of a poisoned line post a repair that finds nothing to do.
+- L2 acquires: the ``DZ_ERR_ECC`` answer for a set whose ways are all poisoned is tested by ``l2tb_ecc_set_poisoned_b1``. The acquire queue's wake-ups are checked by the unit tests ``l2_replay_*`` only, because the L2 tests keep one acquire per L1 in flight and never run out of MSHRs or ways.
 - L1: the prefetcher is built as a unit but not connected as a main-pipe source. With it connected and enabled, random runs failed, so it was left out. A store-merge entry that covers the whole line is drained by ReadUnique or CleanUnique and a read-modify-write, not by MakeUnique as the specification's table of issued transactions states (only CBO_ZERO uses MakeUnique).
 - L1 core port: an LR waits for every CBO and fence taken before it, not only for a CBO_ZERO of its line, and a load taken in the same cycle as an AMO or SC waits for the whole atomic. Both cost cycles only; neither is measured.
 - L1 eviction: an eviction entry does not raise AWVALID while any snoop to its line is in the snoop queue, dispatched or not, or waits for its CR handshake. Under a stream of snoops to one line this delays the write without a stated bound. No test measures it.
@@ -74,7 +82,7 @@ Not built or not measured
 - The top-level monitor accepts, for any snoop whose CR follows an AW of its line, an answer from the line as it was before that write, without checking that the snoop came before AWVALID. With R errors on, stores that a failed fill may have dropped are counted as possibly dropped, which weakens the load checks of those runs. The store-merge-buffer-full and replay-queue-full cover points are read from a held-off store or load channel, which stands in for them.
 - ECC at the top level: errors are injected by a testbench backdoor into the behavioral SRAM models (see the verification notes). The random ECC tests cannot tell which injected flips a hit consumed, so they check that no error is returned as good data and count the reports per set, not per flip.
 - Timing: the last whole-L1 ``make synth`` run (fa94b6f) met 2.5 ns at the slow corner without wires, worst setup slack +160.8 ps and hold +30.8 ps. Its worst path is the stage-3 ECC cancel above. The bank queue read change (3e4de97) and the store-merge buffer reads (4087157) were synthesized unit by unit only, and no whole-L1 run covers the RTL after them.
-- Area: the snoop unit keeps one line of CD data per AC slot. With three line buffers, taken at dispatch, it is about 14,000 cells smaller, but ``top_rand_c2`` (seed 102) then fails with an SC that succeeds without its reservation. The cause is not diagnosed.
+- Area: the snoop unit keeps one line of CD data per AC slot. With three line buffers, taken at dispatch, it is about 14,000 cells smaller. On the RTL with RACKs in R-last order, ``top_rand_c2`` (seed 102) passes with three buffers, as do 15 more seeds of the two-core random test and 6 of the four-core atomics test, so the SC that succeeded without its reservation was not seen again and its cause is still not known. The three buffers are not in the RTL, because with their snoop timing ``top_long_busy`` (a load returns the bytes of a younger store of its own core) and ``top_long_reset`` (a load returns a value newer than a later load saw) fail at build 0, the load-order failure classes listed above.
 - Synthesis: the L2 default build has no synthesis result yet. Since the request array of the L2 replay queue was cut to the fields that the main pipe reads (tag, opcode and address, 36 by 58 bits at the default build), it passes Yosys's memory check, but the run on 9a83027 had not finished mapping cells when these notes were written.
 - Layout: ``make pnr`` has not been run to completion for any block. The L1 default is about 259,000 cells, past the 40,000 at which units are laid out one by one. On the RTL of 4087157 only the bank write queue (+934 ps) and the main pipe were taken to global placement (``doc/timing.rst``), and the main pipe needs 12% utilization for its 5,484 pins. The MSHR file was routed earlier with no router DRC violations, but its post-route timing was not reported. Units that take type parameters need build wrappers before the flow can take them, and the data array (about 62,000 cells) must be split first.
 - CI time: one ``.ci/run`` took 51 minutes on the development machine with a second run beside it, against the aim of about half an hour. It has not been timed alone.

@@ -249,7 +249,7 @@ Line-sized state is kept in flip-flops only where it is read in parallel. Every 
      - not changed
      - e85d3bc
 
-The snoop unit kept one line of CD data per AC slot, eight lines at the L1 default. With three line buffers taken at dispatch it is about 14,000 cells smaller, but ``top_rand_c2`` (random, seed 102) then fails with an SC that succeeds without its reservation, so the unit keeps one buffer per slot (``Lines = Slots``) and that saving is not in the current RTL.
+The snoop unit keeps one line of CD data per AC slot, eight lines at the L1 default. With three line buffers taken at dispatch it is about 14,000 cells smaller, but the RTL still has one buffer per slot (``Lines = Slots``), so that saving is not in it (see the known issues).
 
 Each bank write queue holds eight entries of set, way, one 64-bit word and its poison bit, and it is looked up by the load pipe for every way of one set and by the main pipe for one way. Entries stay where they were pushed under one-hot read and write pointers, so a drain only rotates the read pointer and the head is an AND-OR of the entries. A push marks every older entry of its set and way as shadowed, so each set and way has at most one live entry and a lookup is a set compare per entry, a way decode and an OR, with no youngest-entry search. The lookup registers hold a 3-bit slot per way. The queue exports its entries and these slots, and the data array picks the load-pipe bank first and then reads one word per way, so the per-way multiplexers exist once and not once per bank. The main pipe's word is still read inside each queue. At build 6 (16 ways, 128-bit banks) the queues were also the largest part of the simulation model, and with these changes the C++ that Verilator generates for the top-level testbench at build 6 went from 75 MB to 45 MB.
 

@@ -260,7 +260,7 @@ L2 default build
 
 ``make synth SYNTH_TOP=dz_l2_build SYNTH_BUILD=1`` on the RTL of a58ef89 stopped in Yosys before any cell was mapped, because the request array of the L2 replay queue (``acq_q`` in ``dz_pipe_l2_replay``, 36 rows of 322 bits) was left to inference. From 17acfbe the queue keeps only the tag, opcode and address of each acquire (36 by 58 bits), which the main pipe reads, and every inferred array of the L2 is under 4,096 bits.
 
-``make synth SYNTH_TOP=dz_l2_build SYNTH_BUILD=1`` was started on the RTL of 9a83027. It passed the memory check and was still mapping the units to cells after 50 minutes on the shared machine when these notes were written, so the L2 default still has no cell count, no cells per unit and no timing.
+``make synth SYNTH_TOP=dz_l2_build SYNTH_BUILD=1`` was started on the RTL of 9a83027. It passed the memory check and was still mapping the units to cells after 55 minutes on the shared machine when these notes were written, so the L2 default still has no cell count, no cells per unit and no timing.
 
 Layout
 ======
@@ -296,7 +296,7 @@ The units below were taken through floorplan and global placement with ``make pn
      - not finished
      - 12%
      - not measured
-     - global placement was still iterating when these notes were written (overflow about 0.6 after 660 iterations)
+     - global placement had not converged when these notes were written (overflow still about 0.6 after 1,850 iterations)
 
 ``dz_pipe_main`` has 5,484 ports, most of them line-wide data, and at 40% utilization the die edge has room for 3,072 pins, so the flow stops at pin placement. Its run uses ``CORE_UTILIZATION=12``, which gives the die the perimeter its pins need. The other units of ``PNR_UNITS`` (store-merge buffer, replay queue, eviction buffer, load pipe, MSHR file, tag array) and the snoop unit were not run on this RTL, for lack of time on a shared machine. The store-merge buffer run was started and stopped during synthesis.
 

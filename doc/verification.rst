@@ -158,7 +158,7 @@ Each counterexample that the protocol models found (``protocol_model.rst``, Coun
      - a stranded store: the line that a store's ReadUnique brought in is taken by a ReadUnique snoop, or pressed out by misses to its set, 0 to 7 cycles after the last R beat. The next fence is answered within 4,000 cycles and the store is seen
    * - ``top_m_poisoned_fill_store``
      - a poisoned fill under a waiting store: a posted store of cache 1 misses on a line poisoned in cache 0. The fill arrives with PassDirty and an error, the line is installed poisoned, the store is dropped and logged as BUS_READ from the line fill, the next fence (only) answers ``DZ_ERR_BUS``, loads answer ``DZ_ERR_ECC`` and memory keeps its old data
-   * - ``top_m_late_free_wake``
+   * - ``top_m_late_free_wake``, ``top_b2_m_late_free_wake``
      - a late free-MSHR wake-up: with every MSHR busy with loads, a load of another line is issued 30 to 55 cycles after the first AR (fixed 40-cycle reads), so one of them reaches the main pipe just before a fill install. Each is answered within 3,000 cycles
    * - ``top_m_load_register``
      - load-pipe registration against a fill install: 24 loads of a pending line, one a cycle, across the last R beat and the install. Each is answered within 3,000 cycles

@@ -154,7 +154,7 @@ Each counterexample that the protocol models found (``protocol_model.rst``, Coun
      - Case and what is checked
    * - ``top_m_writeback_order``
      - write-back order after CleanShared: cache 1 cleans a line dirty in cache 0, cache 0 stores again after 0 to 23 cycles and the line is evicted by WriteBack. A CleanInvalid round then leaves memory with the later store
-   * - ``top_m_stranded_store``
+   * - ``top_m_stranded_store``, ``top_b2_m_stranded_store``
      - a stranded store: the line that a store's ReadUnique brought in is taken by a ReadUnique snoop, or pressed out by misses to its set, 0 to 7 cycles after the last R beat. The next fence is answered within 4,000 cycles and the store is seen
    * - ``top_m_poisoned_fill_store``
      - a poisoned fill under a waiting store: a posted store of cache 1 misses on a line poisoned in cache 0. The fill arrives with PassDirty and an error, the line is installed poisoned, the store is dropped and logged as BUS_READ from the line fill, the next fence (only) answers ``DZ_ERR_BUS``, loads answer ``DZ_ERR_ECC`` and memory keeps its old data

@@ -25,7 +25,10 @@ module dz_tb_ace_checker #(
   // that answered a read snoop from T_U with data but no PassDirty is Shared, clean or dirty (T_SM).
   // T_PU and T_PS are poisoned dirty lines held Unique or Shared, known from a fill taken with
   // PassDirty and an error or from a snoop answer that kept a dirty line with Error set.
-  typedef enum logic [2:0] {
+  // T_X is a dirty line that is either SharedDirty or poisoned with its Unique attribute, after
+  // an answer with Error that fits both (a dirty word that was read uncorrectable is poisoned
+  // only when its repair runs).
+  typedef enum logic [3:0] {
     T_I,
     T_S,
     T_SD,
@@ -33,7 +36,8 @@ module dz_tb_ace_checker #(
     T_U,
     T_UD,
     T_PU,
-    T_PS
+    T_PS,
+    T_X
   } track_e;
 
   typedef enum int {
@@ -118,7 +122,7 @@ module dz_tb_ace_checker #(
   endfunction
 
   function automatic bit dirty(track_e state);
-    return state inside {T_SD, T_UD, T_PU, T_PS};
+    return state inside {T_SD, T_UD, T_PU, T_PS, T_X};
   endfunction
 
   function automatic bit unique_state(track_e state);
@@ -127,6 +131,20 @@ module dz_tb_ace_checker #(
 
   function automatic bit poisoned(track_e state);
     return state == T_PU || state == T_PS;
+  endfunction
+
+  // Whether cr is also the answer of a dirty line that is not poisoned, with Error added
+  function automatic bit dirty_row_with_error(logic [3:0] snoop, bit held_unique, logic [4:0] cr);
+    logic [4:0] row;
+    case (snoop)
+      dz_pkg::AcSnoopReadOnce, dz_pkg::AcSnoopReadClean, dz_pkg::AcSnoopReadNotSharedDirty,
+      dz_pkg::AcSnoopReadShared: row = 5'b01001;
+      dz_pkg::AcSnoopReadUnique, dz_pkg::AcSnoopCleanInvalid: row = 5'b00101;
+      dz_pkg::AcSnoopCleanShared: row = 5'b01101;
+      default: row = 5'b00000;
+    endcase
+    if (held_unique) row[dz_pkg::CrWasUnique] = 1'b1;
+    return row[dz_pkg::CrDataTransfer] && cr == (row | (5'b1 << dz_pkg::CrError));
   endfunction
 
   // Whether cr is an answer of the poisoned column, and whether the line then stays poisoned.
@@ -265,6 +283,7 @@ module dz_tb_ace_checker #(
         if (now == T_S || now == T_SM) set_state(master, rec.line, T_U);
         else if (now == T_SD) set_state(master, rec.line, T_UD);
         else if (now == T_PS) set_state(master, rec.line, T_PU);
+        else if (now == T_X) set_state(master, rec.line, T_UD);
       end
       C_MAKE_UNIQUE:   set_state(master, rec.line, T_UD);
       C_CLEAN_INVALID: set_state(master, rec.line, T_I);
@@ -299,6 +318,16 @@ module dz_tb_ace_checker #(
 
     // A known poisoned line answers as the poisoned column gives. CBO_ZERO clears the poison
     // of a line held Unique without ACE traffic, so T_PU may also answer as UniqueDirty.
+    if (rec.snapshot == T_X) begin
+      bit keeps;
+      now = state_of(master, rec.line);
+      if (poisoned_fits(rec.snoop, was_unique, cr, keeps)) begin
+        if (now != T_I && !keeps) set_state(master, rec.line, T_I);
+        return;
+      end
+      rec.snapshot = T_SD;
+      if (now == T_X) set_state(master, rec.line, T_SD);
+    end
     if (poisoned(rec.snapshot)) begin
       logic [4:0] expected;
       bit keeps;
@@ -358,8 +387,17 @@ module dz_tb_ace_checker #(
     if (error && (dirty(rec.snapshot) || rec.snapshot == T_U) && now != T_I) begin
       bit keeps;
       if (poisoned_fits(rec.snoop, unique_state(rec.snapshot), cr, keeps) && keeps) begin
-        if (dirty(rec.snapshot)) set_state(master, rec.line, unique_state(rec.snapshot) ? T_PU : T_PS);
-        return;
+        if (!dirty(rec.snapshot)) return;
+        if (!dirty_row_with_error(rec.snoop, unique_state(rec.snapshot), cr)) begin
+          set_state(master, rec.line, unique_state(rec.snapshot) ? T_PU : T_PS);
+          return;
+        end
+        // Both fit: a read snoop that leaves a line that is not poisoned Shared may leave a
+        // poisoned one Unique
+        if (rec.snoop != dz_pkg::AcSnoopReadOnce && unique_state(rec.snapshot)) begin
+          set_state(master, rec.line, T_X);
+          return;
+        end
       end
     end
     case (rec.snoop)
@@ -525,7 +563,7 @@ module dz_tb_ace_checker #(
             end
             if (rec.kind == C_WRITE_CLEAN) begin
               if (state == T_UD || state == T_PU) set_state(m, rec.line, T_U);
-              if (state == T_SD || state == T_SM || state == T_PS) set_state(m, rec.line, T_S);
+              if (state inside {T_SD, T_SM, T_PS, T_X}) set_state(m, rec.line, T_S);
             end else begin
               set_state(m, rec.line, T_I);
             end

@@ -31,6 +31,7 @@ module dz_tb_ace_mon #(
     bit    dirty;      // certainly dirty
     bit    may_dirty;
     bit    poisoned;
+    bit    maybe_sd;   // may also be SharedDirty (an Error answer fitted SD and poisoned)
   } line_t;
 
   typedef struct {
@@ -75,6 +76,7 @@ module dz_tb_ace_mon #(
     l.dirty = 0;
     l.may_dirty = 0;
     l.poisoned = 0;
+    l.maybe_sd = 0;
     return l;
   endfunction
 
@@ -115,11 +117,13 @@ module dz_tb_ace_mon #(
     if (snoop == AwSnoopWriteClean) begin
       l.dirty = 0;
       l.may_dirty = (l.held == HELD_U);
+      l.maybe_sd = 0;
     end else begin
       l.held = HELD_I;
       l.dirty = 0;
       l.may_dirty = 0;
       l.poisoned = 0;
+      l.maybe_sd = 0;
     end
     return l;
   endfunction
@@ -282,6 +286,9 @@ module dz_tb_ace_mon #(
   // States the cache may really be in: clean lines may have been dropped without a trace
   function automatic void possible(line_t l, ref state_e states[$]);
     states.delete();
+    if (l.maybe_sd) begin
+      states.push_back(ST_SD);
+    end
     if (l.poisoned) begin
       states.push_back(l.held == HELD_S ? ST_PS : ST_PD);
       // CBO_ZERO clears the poison of a line held Unique without ACE traffic
@@ -319,6 +326,7 @@ module dz_tb_ace_mon #(
     l.dirty = (state == ST_SD || state == ST_UD);
     l.may_dirty = l.dirty || (l.held == HELD_U);
     l.poisoned = (state == ST_PD || state == ST_PS);
+    l.maybe_sd = 0;
     if (l.poisoned) begin
       l.held = (state == ST_PS) ? HELD_S : HELD_U;
       l.dirty = 1;
@@ -360,6 +368,10 @@ module dz_tb_ace_mon #(
                                   inout string allowed, inout bit matched, inout line_t merged);
     state_e states[$];
     bit found;
+    bit sd_next;
+    bit poisoned_next;
+    sd_next = 0;
+    poisoned_next = 0;
     possible(l, states);
     found = 0;
     begin
@@ -396,9 +408,15 @@ module dz_tb_ace_mon #(
           merged.may_dirty = merged.may_dirty || n.may_dirty;
           merged.poisoned = merged.poisoned && n.poisoned;
         end
+        sd_next |= (next == ST_SD);
+        poisoned_next |= n.poisoned;
         matched = 1;
         found = 1;
       end
+    end
+    if (sd_next && poisoned_next) begin
+      merged.poisoned = 1;
+      merged.maybe_sd = 1;
     end
     return found;
   endfunction
@@ -543,6 +561,7 @@ module dz_tb_ace_mon #(
             case (reads[id].kind)
               0: begin
                 l.poisoned = 0;
+                l.maybe_sd = 0;
                 l.held = ace_rsp_i.r.resp[RrespIsShared] ? HELD_S : HELD_U;
                 l.dirty = ace_rsp_i.r.resp[RrespPassDirty];
                 l.may_dirty = l.dirty || (l.held == HELD_U);
@@ -555,6 +574,7 @@ module dz_tb_ace_mon #(
               end
               2: begin
                 l.poisoned = 0;
+                l.maybe_sd = 0;
                 l.held = HELD_U;
                 l.dirty = 1;
                 l.may_dirty = 1;
@@ -615,6 +635,7 @@ module dz_tb_ace_mon #(
               l.dirty = 0;
               l.may_dirty = 0;
               l.poisoned = 0;
+              l.maybe_sd = 0;
             end
             AwSnoopWriteClean: begin
               if (l.held == HELD_I) begin
@@ -623,6 +644,7 @@ module dz_tb_ace_mon #(
               end
               l.dirty = 0;
               l.may_dirty = (l.held == HELD_U);
+              l.maybe_sd = 0;
             end
             default: ;
           endcase

@@ -70,7 +70,7 @@ Every figure below was printed by its test in `make test` at the default build o
 | L2 hit latency | 9 cycles | 9 cycles | `make test` (`l2tb_hit_b1`) |
 | CR latency after AC, inner side idle (L2), L1 answering probes in 3 cycles | 8 cycles | 8 cycles for lines an L1 holds, 9 for a line dirty in the L2 alone (missed) | `make test` (`l2tb_r10_snoop_probe_b1`, `l2tb_snoop_idle_b1`) |
 | CR latency after AC, saturating inner-port traffic (L2) | 32 cycles | 42 cycles (missed) | `make test` (`l2tb_snoop_busy_b1`) |
-| injected single-bit errors corrected with no data difference (L1) | every one | met: 100 injected (78 data, 22 tag), 57 read while in error, no data difference | `make test` (`feat_ecc_rand_single`) |
+| injected single-bit errors corrected with no data difference (L1) | every one | met: 99 injected (77 data, 22 tag), 53 read while in error, no data difference | `make test` (`feat_ecc_rand_single`) |
 | injected double-bit errors reported, none returned as good data (L1) | every one | none returned as good: 27 injected (20 data, 7 tag in one copy), 17 read in error, reported as UE_DATA 3, UE_TAG 6 and POISON 90 with the interrupt in all 4 caches, 22 ECC error responses, 5 lines left poisoned. 10 of the 11 data flips read in error have a report in their set; the backdoor cannot tell whether the other was in a way holding a line | `make test` (`feat_ecc_rand_double`) |
 | worst setup slack at 2.5 ns, L1 default, slow corner, after synthesis (no wires) | 0 ps or better | +148 ps on RTL before the last main-pipe changes; the RTL as merged is not synthesized | `make synth` |
 | worst hold slack, fast corner, ideal clock | 0 ps or better | +30.8 ps on the same run | `make synth` |

@@ -55,7 +55,7 @@ What works today, in the L1 variant, as exercised by the tests in `dv/`:
 - The APB register block, with the whole-cache flush by set and way.
 - The default and the L1 corner builds run the random suite, short runs and runs of 20,000 core operations, with the failures listed in the known issues.
 
-The L2 variant runs GetShared, GetUnique and Upgrade, Puts, L2 victims and ACE snoops. A snoop probes the L1s in the cycle after its AC handshake, in parallel with the lookup, and probes again an L1 granted the line since. A freed MSHR wakes one waiting acquire. CBOs and NC accesses from the inner port, ECC repair and logging, the scrubber, the flush and the prefetcher are not built in the L2 yet. Open failures and missing features are listed in `doc/known_issues.rst`.
+The L2 variant runs GetShared, GetUnique and Upgrade, Puts, L2 victims and ACE snoops. A snoop probes the L1s in the cycle after its AC handshake, in parallel with the lookup, and probes again an L1 granted the line since. A freed MSHR wakes one waiting acquire. Tag and data errors are repaired by a main-pipe operation that the accesses and the background scrubber post, and each is logged with its class, source, address and syndrome. The whole-cache flush by set and way probes the L1s first. CBOs and NC accesses from the inner port and the prefetcher are not built in the L2 yet, and the flush with INVALIDATE 0 writes dirty lines back and invalidates them instead of keeping them. Open failures and missing features are listed in `doc/known_issues.rst`.
 
 ## Measured results
 
@@ -82,9 +82,10 @@ The missed figures are in `doc/known_issues.rst`. The L2 default does not synthe
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, rumur and Python 3. The test command, which `.ci/run` calls, is
 
 ```
-make lint elab formal mutants test
+make ci
 ```
 
+- `make ci` runs lint, elab and formal, then the mutants beside the tests, and closes with the test summary.
 - `make lint` runs Verilator `-Wall` and slang on every primitive and on both tops at every shipped build. Waivers, each with its reason, are in `rtl/lint/verilator.vlt`.
 - `make test` runs every test in `dv/**/tests.list` and prints `N passed, N failed`. Tests marked `known` are listed in `doc/known_issues.rst` and don't fail the run.
 - `make elab` reads each build with Yosys and fails on an unintended latch, a combinational loop, or an undriven or multiply driven net.

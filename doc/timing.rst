@@ -260,7 +260,67 @@ L2 default build
 
 ``make synth SYNTH_TOP=dz_l2_build SYNTH_BUILD=1`` on the RTL of a58ef89 stopped in Yosys before any cell was mapped, because the request array of the L2 replay queue (``acq_q`` in ``dz_pipe_l2_replay``, 36 rows of 322 bits) was left to inference. From 17acfbe the queue keeps only the tag, opcode and address of each acquire (36 by 58 bits), which the main pipe reads, and every inferred array of the L2 is under 4,096 bits.
 
-``make synth SYNTH_TOP=dz_l2_build SYNTH_BUILD=1`` was started on the RTL of 9a83027. It passed the memory check and was still mapping the units to cells after 55 minutes on the shared machine when these notes were written, so the L2 default still has no cell count, no cells per unit and no timing.
+``make synth SYNTH_TOP=dz_l2_build SYNTH_BUILD=1`` on the RTL of 9a83027 maps the L2 default to 345,939 cells, of which 39,344 are flip-flops and 272 are macros (128 ``fakeram7_2048x39`` for the data banks and 144 ``fakeregfile_128x64`` for the tags and PLRU). Its timing run had not finished when these notes were written, so the L2 default has no setup or hold figure yet.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance
+     - Module
+     - Cells
+     - Flip-flops
+   * - ``u_data``
+     - ``dz_data_array`` (2 bank write queues, 128 macros)
+     - 92,380
+     - 4,540
+   * - ``u_evict``
+     - ``dz_evict_buffer``
+     - 39,529
+     - 4,689
+   * - ``u_probe``
+     - ``dz_inner_probe``
+     - 29,373
+     - 2,424
+   * - ``u_main``
+     - ``dz_pipe_l2_main``
+     - 26,066
+     - 3,131
+   * - ``u_mshr``
+     - ``dz_mshr_file``
+     - 24,510
+     - 2,591
+   * - ``u_snoop``
+     - ``dz_snoop_unit``
+     - 24,400
+     - 5,120
+   * - ``gen_port[0]``, ``gen_port[1]``
+     - ``dz_inner_port`` with its release buffer (``dz_inner_release``)
+     - 21,005 and 20,986
+     - 4,242 each
+   * - ``u_replay``
+     - ``dz_pipe_l2_replay``
+     - 19,306
+     - 2,847
+   * - ``u_bypass``
+     - ``dz_ace_bypass``
+     - 16,047
+     - 2,591
+   * - ``u_tag``
+     - ``dz_tag_array`` (144 macros)
+     - 13,441
+     - 32
+   * - ``u_ace``
+     - ``dz_ace_master``
+     - 10,280
+     - 1,594
+   * - ``u_uncached``
+     - ``dz_inner_uncached``
+     - 6,685
+     - 1,121
+   * - ``u_regs``, ``u_plru`` and the top
+     - ``dz_apb_regs``, ``dz_tag_plru``, ``dz_l2_cache``
+     - 1,931
+     - 180
 
 Layout
 ======

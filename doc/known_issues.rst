@@ -39,6 +39,8 @@ Failing tests
      - the L2 answers as the specification gives: ReadUnique W P E D, ReadShared W S E D with the line kept, CleanInvalid W E with the line kept, and later Gets of a kept line get ``DZ_ERR_ECC``. A ReadShared of a dirty L2 line with an uncorrectable word is answered W S E D, and the line stays SharedDirty with the bad word because the L2 repair is not built, so the final CleanInvalid takes it with P E D. The ACE monitor expects that line to be poisoned and held Unique after the W S E D answer and rejects the P E D
    * - ``l2tb_cbo_b1``, ``l2tb_rand_full_b1_s105``, ``l2tb_rand_full_b5_s505``
      - CBO requests on the inner port are answered with ``DZ_ERR_BUS`` (not built)
+   * - ``l2tb_flush_keep_b1``
+     - a whole-cache flush with INVALIDATE 0 must keep the lines it cleans, as the FLUSH register gives, so a later Get of a line the L2 held is a hit. The L2 flush does not keep them
    * - ``l2tb_ecc_double_b1``, ``l2tb_ecc_double_rand_b1``, ``l2tb_ecc_scrub_b1``, ``l2tb_ecc_set_poisoned_b1``, ``l2tb_flush_b1``
      - the L2 has no repair operation, scrubber, error logging of ECC events or whole-cache flush yet. A clean line with a double-bit error is never fetched again, and a second Get of it does not finish. Nothing is logged, and a dirty line with a double-bit error is not poisoned, so it can be chosen as a victim (the eviction buffer's assertion against writing back a poisoned line fires) or taken by a snoop with P and E. The scrubber rewrites nothing, and a flush completes without writing back or invalidating anything
 

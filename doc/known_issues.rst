@@ -35,14 +35,14 @@ Failing tests
      - a snoop to a line that is dirty in the L2 and in no L1 (after a PutDirty) is answered 9 cycles after AC against 8, for every snoop type. Lines held clean by the L2 alone, or by an L1, are answered within 8
    * - ``l2tb_snoop_busy_b1``
      - under saturating inner-port traffic the worst CR comes 42 cycles after AC against 32 (59 in an earlier run), with the L1s answering probes within 3 cycles when no Put is queued ahead of the answer
-   * - ``l2tb_s6_poison_b1``
-     - the L2 answers as the specification gives: ReadUnique W P E D, ReadShared W S E D with the line kept, CleanInvalid W E with the line kept, and later Gets of a kept line get ``DZ_ERR_ECC``. A ReadShared of a dirty L2 line with an uncorrectable word is answered W S E D, and the line stays SharedDirty with the bad word because the L2 repair is not built, so the final CleanInvalid takes it with P E D. The ACE monitor expects that line to be poisoned and held Unique after the W S E D answer and rejects the P E D
    * - ``l2tb_cbo_b1``, ``l2tb_rand_full_b1_s105``, ``l2tb_rand_full_b5_s505``
      - CBO requests on the inner port are answered with ``DZ_ERR_BUS`` (not built)
    * - ``l2tb_flush_keep_b1``
      - a whole-cache flush with INVALIDATE 0 must keep the lines it cleans, as the FLUSH register gives, so a later Get of a line the L2 held is a hit. The L2 flush does not keep them
-   * - ``l2tb_ecc_double_b1``, ``l2tb_ecc_double_rand_b1``, ``l2tb_ecc_scrub_b1``, ``l2tb_ecc_set_poisoned_b1``, ``l2tb_flush_b1``
-     - the L2 has no repair operation, scrubber, error logging of ECC events or whole-cache flush yet. A clean line with a double-bit error is never fetched again, and a second Get of it does not finish. Nothing is logged, and a dirty line with a double-bit error is not poisoned, so it can be chosen as a victim (the eviction buffer's assertion against writing back a poisoned line fires) or taken by a snoop with P and E. The scrubber rewrites nothing, and a flush completes without writing back or invalidating anything
+   * - ``l2tb_ecc_double_b1``
+     - the test reads the error log right after the grant of a clean line with a double-bit error, but the L2 repair logs UE_DATA only after it has probed the L1 that took the errored grant, so the four clean-line errors are counted as unreported. A CBO Clean of a poisoned line is answered ``DZ_ERR_BUS`` because inner-port CBOs are not built
+   * - ``l2tb_ecc_double_rand_b1``
+     - with double-bit flips under random traffic the inclusion check fails from cycle 3374 of seed 45: L1 1 keeps a Shared copy of line 0x240140 that L2 0 does not hold on ACE. In the trace, L2 0 held the line with L1 0 and L1 1 sharing it, a snoop from L2 1 took it with an error (L2 1's fill was answered ``DZ_ERR_BUS`` at cycle 3188), and an Upgrade from L1 1 was granted with ``DZ_ERR_ECC`` at cycle 3362, after which L1 1 kept its Shared copy. Whether the snoop answer of a line with an uncorrectable word, the repair that follows it, or the check's model of a line left with an error is wrong has not been decided
 
 Cover points not hit
 ====================
@@ -59,9 +59,15 @@ Build 6 does not build, so none of its points is hit.
 Not built or not measured
 =========================
 
-- L2: CBOs on the inner port are answered with ``DZ_ERR_BUS`` and have no effect. NC and device acquires are tested from the ports by ``l2tb_uncached_b1`` (loads, stores and LR/SC pairs of up to 8 bytes, several in flight per L1, with the order of reads and writes of one ID checked on ACE) and the random mix. No test sends an access wider than the ACE bus or an R or B error to them, and ``dz_inner_uncached`` has no unit test of its own. The whole-cache flush, the repair operation, scrubbing, the write-back of corrected words, the invalidation of a clean line with an uncorrectable error and logging of data and tag errors (only bus errors are logged) are not built in the L2, and its SCRUB_EN, SCRUB_INTERVAL and ECC_CORR_EN have no effect. The stride prefetcher and its APB controls are not connected in the L2. Snoops that wait for the B of an eviction entry, and acquires that wait for a Put still in flight, are retried rather than woken. The snoop CR latency of 8 cycles is measured only at the default build, with L1 answers whose last transfer comes 2 cycles after the probe (``l2_smoke_b1``). At build 5 a four-beat answer with data takes longer than the assumed 3 cycles, and CR comes 9 cycles after AC.
-- L2 snoops: poisoned probe answers and an uncorrectable word in the L2's copy are tested by ``l2tb_s6_poison_b1``, which fails for the reason above. No test fills the probe table so that a snoop waits for room. A snoop that meets an acquire's or a victim's probe job of its line waits for it, which the random snoop tests reach, but no test counts how often.
-- L2 acquires: the ``DZ_ERR_ECC`` answer for a set whose ways are all poisoned is tested by ``l2tb_ecc_set_poisoned_b1``, which cannot poison a way until the repair is built. The acquire queue's wake-ups are checked by the unit tests ``l2_replay_*`` only, because the L2 tests keep one acquire per L1 in flight and never run out of MSHRs or ways.
+- L2: CBOs on the inner port are answered with ``DZ_ERR_BUS`` and have no effect. NC and device acquires are tested from the ports by ``l2tb_uncached_b1`` (loads, stores and LR/SC pairs of up to 8 bytes, several in flight per L1, with the order of reads and writes of one ID checked on ACE) and the random mix. No test sends an access wider than the ACE bus or an R or B error to them, and ``dz_inner_uncached`` has no unit test of its own. The stride prefetcher and its APB controls are not connected in the L2. Snoops that wait for the B of an eviction entry, and acquires that wait for a Put still in flight, are retried rather than woken. The snoop CR latency of 8 cycles is measured only at the default build, with L1 answers whose last transfer comes 2 cycles after the probe (``l2_smoke_b1``). At build 5 a four-beat answer with data takes longer than the assumed 3 cycles, and CR comes 9 cycles after AC.
+- L2 snoops: poisoned probe answers and an uncorrectable word in the L2's copy are tested by ``l2tb_s6_poison_b1``. No test fills the probe table so that a snoop waits for room. A snoop that meets an acquire's or a victim's probe job of its line waits for it, which the random snoop tests reach, but no test counts how often.
+- L2 reliability: the repair, the scrubber and the whole-cache flush are tested by ``l2_ecc_flush_*`` only, with single-bit flips in busy sets, one double-bit flip of an idle tag entry and both flush modes. No test makes an L2 data word uncorrectable, so the poisoning of a dirty line, the invalidation of a clean one, the probe of its L1 copies before that, and the wait of a flush for a repair are checked only by reading. ``CTRL.ECC_CORR_EN`` clear is not tested in the L2.
+- L2 victims: an acquire's victim is read in stage 3, after its tag has been written Invalid and its way given to the fill, so a victim read that finds an uncorrectable word cannot be undone. The eviction buffer then gets poisoned words for a write, which its assertion rejects, and in a build without assertions the words would be written with their byte strobes off (memory keeps its older data for them). The scrubber narrows the window, but only a victim read in stage 1 or a cancellable allocation would close it.
+- L2 grants: an acquire whose line has an uncorrectable word is granted with ``DZ_ERR_ECC`` at once, as the specification states for the L2, where the L1 rule waits for the repair, refetches a clean line and answers without an error. The directory records the L1 as a holder of the errored grant, so the repair probes it before it invalidates the line.
+- L2 flush: with INVALIDATE 0 the specification's WriteClean with the line kept is not built, because the L2 has no eviction entry that keeps its line until the B yet. An L1 that may hold the line Unique is probed to Shared instead of clean, and a dirty line then leaves with WriteBack and is invalidated, after its L1 copies are probed with invalidate. No data is lost, but the line leaves the L2 and the L1s, and the ACE write is a WriteBack. The walk issues one operation at a time (about 5 cycles per set and way). CBOs from the inner port do not wait for a running flush.
+- L2 poisoned states: a repair that finds an uncorrectable word in a SharedDirty line poisons it as ``DZ_STATE_PD``, the state of a line held Unique, because the L2 main pipe does not use the Shared poisoned state ``DZ_STATE_PS`` yet. Snoops of such a line answer with WasUnique set.
+- L2 Puts and probe answers that miss are dropped, also when the set has an uncorrectable tag entry that may hold their line. Reads of a poisoned line post a repair that finds nothing to do.
+- L2 acquires: the ``DZ_ERR_ECC`` answer for a set whose ways are all poisoned is tested by ``l2tb_ecc_set_poisoned_b1``. The acquire queue's wake-ups are checked by the unit tests ``l2_replay_*`` only, because the L2 tests keep one acquire per L1 in flight and never run out of MSHRs or ways.
 - L1: the prefetcher is built as a unit but not connected as a main-pipe source. With it connected and enabled, random runs failed, so it was left out. A store-merge entry that covers the whole line is drained by ReadUnique or CleanUnique and a read-modify-write, not by MakeUnique as the specification's table of issued transactions states (only CBO_ZERO uses MakeUnique).
 - L1 core port: an LR waits for every CBO and fence taken before it, not only for a CBO_ZERO of its line, and a load taken in the same cycle as an AMO or SC waits for the whole atomic. Both cost cycles only; neither is measured.
 - L1 eviction: an eviction entry does not raise AWVALID while any snoop to its line is in the snoop queue, dispatched or not, or waits for its CR handshake. Under a stream of snoops to one line this delays the write without a stated bound. No test measures it.

@@ -394,6 +394,7 @@ package dz_l2tb_pkg;
 
   function automatic void obs_cr_hs(int unsigned l2, logic [4:0] cr);
     snoop_obs_t s;
+    bit removes;
     if (obs_ac[l2].size() == 0) return;
     s = obs_ac[l2].pop_front();
     s.cr = cr;
@@ -403,8 +404,11 @@ package dz_l2tb_pkg;
     if (obs_answered[l2].size() > 64) void'(obs_answered[l2].pop_front());
     if (s.snoop[3:1] == 3'b111) return;
 
-    // State the L2 keeps, from the snoop table
-    if (snoop_invalidates(s.snoop) && !cr[CrError]) begin
+    // State the L2 keeps, from the snoop table. Only a CleanInvalid of a poisoned line keeps
+    // it (Error without data); every other invalidating answer removes the line, Error or not.
+    removes = snoop_invalidates(s.snoop) &&
+              !(s.snoop == AcSnoopCleanInvalid && cr[CrError] && !cr[CrDataTransfer]);
+    if (removes) begin
       l2_set(l2, s.line, L1_I);
     end else if (s.snoop == AcSnoopReadShared && cr[CrPassDirty] && cr[CrError]) begin
       l2_set(l2, s.line, L1_I);
@@ -417,8 +421,7 @@ package dz_l2tb_pkg;
     end
 
     // Invalidations are final at the CR; the rest is judged when the data has left
-    if (snoop_invalidates(s.snoop) && !cr[CrError]) check_l1s_invalid(l2, s.line,
-        $sformatf("CR %b to snoop %b", cr, s.snoop));
+    if (removes) check_l1s_invalid(l2, s.line, $sformatf("CR %b to snoop %b", cr, s.snoop));
     if (cr[CrDataTransfer]) obs_cd_due[l2].push_back(s);
     else snoop_finished(l2, s);
     obs_match_cd(l2);

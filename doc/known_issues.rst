@@ -38,9 +38,9 @@ Failing tests
    * - ``l2tb_cbo_b1``, ``l2tb_rand_full_b1_s105``, ``l2tb_rand_full_b5_s505``
      - CBO requests on the inner port are answered with ``DZ_ERR_BUS`` (not built)
    * - ``l2tb_flush_keep_b1``
-     - a whole-cache flush with INVALIDATE 0 must keep the lines it cleans, as the FLUSH register gives, so a later Get of a line the L2 held is a hit. The L2 flush does not keep them
+     - a whole-cache flush with INVALIDATE 0 must keep the lines it cleans, as the FLUSH register gives, so a later Get of a line the L2 held is a hit. The test passed in its last run, but it neither prints nor asserts how many lines its kept-line check found, so the pass may not have tested anything. It stays on the list until the check is shown to have run
    * - ``l2tb_ecc_double_b1``
-     - the test reads the error log right after the grant of a clean line with a double-bit error, but the L2 repair logs UE_DATA only after it has probed the L1 that took the errored grant, so the four clean-line errors are counted as unreported. A CBO Clean of a poisoned line is answered ``DZ_ERR_BUS`` because inner-port CBOs are not built
+     - all eight double-bit errors are reported (UE_DATA at the word's address, source 7), clean lines are fetched again and dirty ones stay poisoned. The test fails only on a CBO Clean of a poisoned line, which is answered ``DZ_ERR_BUS`` because inner-port CBOs are not built
    * - ``l2tb_ecc_double_rand_b1``
      - with double-bit flips under random traffic the inclusion check fails from cycle 3374 of seed 45: L1 1 keeps a Shared copy of line 0x240140 that L2 0 does not hold on ACE. In the trace, L2 0 held the line with L1 0 and L1 1 sharing it, a snoop from L2 1 took it with an error (L2 1's fill was answered ``DZ_ERR_BUS`` at cycle 3188), and an Upgrade from L1 1 was granted with ``DZ_ERR_ECC`` at cycle 3362, after which L1 1 kept its Shared copy. Whether the snoop answer of a line with an uncorrectable word, the repair that follows it, or the check's model of a line left with an error is wrong has not been decided
 

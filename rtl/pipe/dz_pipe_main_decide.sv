@@ -742,10 +742,7 @@ module dz_pipe_main_decide #(
       DZ_MP_CBO: begin
         s2_dec.bcast = !s2_unique;
         if (s2_op_i.cbo == DZ_ST_CBO_ZERO) begin
-          // An older load of the line that waits for replay must not see the zeros
-          if (s2_rq_hit_q) begin
-            s2_dec.rsp_kind = DZ_SR_RETRY;
-          end else if (s2_hit && s2_ev_hit_q) begin
+          if (s2_hit && s2_ev_hit_q) begin
             s2_dec.rsp_kind = DZ_SR_EVICT;
             s2_dec.rsp_wait = WaitBits'(s2_ev_idx_q);
           end else if (s2_unique) begin
@@ -799,7 +796,10 @@ module dz_pipe_main_decide #(
       DZ_MP_FLUSH: begin
         s2_dec.data_way  = s2_op_i.way;
         s2_dec.tag_value = s2_tags[s2_op_i.way];
-        if (dz_state_poisoned(s2_states[s2_op_i.way])) begin
+        if (s2_rsv_q[s2_op_i.way] && (s2_states[s2_op_i.way] != DZ_STATE_I)) begin
+          // The line's upgrade is on the bus: one transaction a line, so the flush waits
+          s2_dec.rsp_kind = DZ_SR_RETRY;
+        end else if (dz_state_poisoned(s2_states[s2_op_i.way])) begin
           s2_dec.rsp_kind  = DZ_SR_ERROR;
           s2_dec.err_valid = 1'b1;
           s2_dec.err_class = DZ_EC_POISON;

@@ -48,7 +48,7 @@ Top-level testbench
 ``dv/tb/dz_tb_top.sv`` builds one to four L1 caches of one configuration with the interconnect (``dv/ace``), a core agent per cache and an ACE monitor per port. Reset starts from random state (``+verilator+rand+reset+2``, ``--x-initial unique``), and assertions are on. A watchdog fails any run that makes no progress for 20,000 cycles.
 
 - The interconnect snoops every other master for each coherent request, serializes requests per line, and checks the cache's side of ACE: handshake stability, W and CD beat counts, CR and CD order, one transaction per line, RACK and WACK counts, the snoop table, at most one Unique holder and exactly one dirty owner per line.
-- The checker knows a line is poisoned when a fill arrives with PassDirty and an error, or when a dirty line answers a snoop with Error and keeps its copy. A known poisoned line must answer as the poisoned column of the snoop table gives, with WasUnique only when it is held Unique, and a poisoned Shared line must never be written back. A poisoned Unique line may also answer as UniqueDirty, because CBO_ZERO clears the poison without ACE traffic. Tests that inject double-bit errors let the monitor consider every possibly dirty line as possibly poisoned, and accept Error added to an answer that transfers data.
+- The checker knows a line is poisoned when a fill arrives with PassDirty and an error, or when a dirty line answers a snoop with Error, keeps its copy, and gives an answer that the dirty line's row with Error added cannot give (a dirty word read uncorrectable is poisoned only when its repair runs). After an answer that fits both from a line held UniqueDirty, the line is taken as SharedDirty or poisoned Unique, and either column is accepted next. A known poisoned line must answer as the poisoned column of the snoop table gives, with WasUnique only when it is held Unique, and a poisoned Shared line must never be written back. A poisoned Unique line may also answer as UniqueDirty, because CBO_ZERO clears the poison without ACE traffic. Tests that inject double-bit errors let the monitor consider every possibly dirty line as possibly poisoned, and accept Error added to an answer that transfers data.
 - The ACE monitor of each port keeps what the cache may hold per line and checks every CR against the snoop table. A snoop takes effect in the main pipe, and its CR may follow the AW handshake of a write of its line that the snoop met before AWVALID (CR order and CR backpressure allow that). For such a snoop the monitor also accepts the answer from the line as it was before the write, and applies the write after it. An Evict of a line that the monitor holds dirty is not an error while a snoop of that line is unanswered, because the snoop may have taken the dirty data. The interconnect's checker judges that case from the state at the AC handshake.
 - The scoreboard checks every load against the per-address order of stores. Store data is unique per byte, and a load fails when the value it returns cannot be placed in the coherence order, is older than a value its core has already seen, or is older than its core's own latest store. AMO and SC results are checked too. At the end of every test every line is flushed and the memory image is compared byte by byte.
 - Tests are selected by plusarg. The list covers the main path, every snoop type against every line state, atomics, CBOs, fences, NC ordering and exclusives, R and B errors, reset in mid-traffic, the design-review cases, and random mixes of one to four caches over a small address pool at the default build and four L1 corners.
@@ -154,11 +154,11 @@ Each counterexample that the protocol models found (``protocol_model.rst``, Coun
      - Case and what is checked
    * - ``top_m_writeback_order``
      - write-back order after CleanShared: cache 1 cleans a line dirty in cache 0, cache 0 stores again after 0 to 23 cycles and the line is evicted by WriteBack. A CleanInvalid round then leaves memory with the later store
-   * - ``top_m_stranded_store``
+   * - ``top_m_stranded_store``, ``top_b2_m_stranded_store``
      - a stranded store: the line that a store's ReadUnique brought in is taken by a ReadUnique snoop, or pressed out by misses to its set, 0 to 7 cycles after the last R beat. The next fence is answered within 4,000 cycles and the store is seen
    * - ``top_m_poisoned_fill_store``
      - a poisoned fill under a waiting store: a posted store of cache 1 misses on a line poisoned in cache 0. The fill arrives with PassDirty and an error, the line is installed poisoned, the store is dropped and logged as BUS_READ from the line fill, the next fence (only) answers ``DZ_ERR_BUS``, loads answer ``DZ_ERR_ECC`` and memory keeps its old data
-   * - ``top_m_late_free_wake``
+   * - ``top_m_late_free_wake``, ``top_b2_m_late_free_wake``
      - a late free-MSHR wake-up: with every MSHR busy with loads, a load of another line is issued 30 to 55 cycles after the first AR (fixed 40-cycle reads), so one of them reaches the main pipe just before a fill install. Each is answered within 3,000 cycles
    * - ``top_m_load_register``
      - load-pipe registration against a fill install: 24 loads of a pending line, one a cycle, across the last R beat and the install. Each is answered within 3,000 cycles

@@ -338,6 +338,17 @@ Non-cacheable and device accesses
 
 NC and device accesses bypass the arrays as ReadNoSnoop and WriteNoSnoop, one transfer of the request's size. An access wider than the ACE data bus is issued as consecutive transfers of the bus width on the same ID, in ascending address order, with full strobes. Its response carries ``DZ_ERR_BUS`` if any transfer failed, and every failed transfer is logged with its own address. Requests with the same ordering ID use the same AXI ID and are performed in order: a read after a write with the same ordering ID, or a write after a read, waits for the earlier one's response. Requests with different ordering IDs are not ordered. LR and SC to NC or device memory use ARLOCK and AWLOCK, and EXOKAY means success (an SC answered OKAY failed). A plain NC or device store is posted like a cacheable one.
 
+Prefetcher (L1)
+===============
+
+The L1 has a stride prefetcher, switched on by PF_EN and set by PF_CTRL. It is trained on demand misses: a load that finds its line pending, and a load, store or atomic that allocates an MSHR or merges a store into a pending one. A stream covers one 4 KiB page. When a miss repeats its stream's stride, the prefetcher requests DEGREE lines, the first DISTANCE strides ahead of the miss (DISTANCE lines for a unit stride), and none beyond the page.
+
+- A prefetch reads a line that is neither present nor pending (in an MSHR or the eviction buffer) with ReadShared, and the line is installed like a load miss.
+- A prefetch takes a free MSHR only while more than max(1, ``mshrs`` / 4) MSHRs are free. That many are left for demand misses.
+- A prefetch that cannot proceed is dropped and not retried: the line is present or pending, a store to it waits in the store-merge buffer, the MSHR rule above forbids it, no way of the set is free, the eviction buffer is full, a CMO of the line is open, or the set holds a poisoned way or an uncorrectable tag.
+- Prefetches enter the main pipe below maintenance and above PLRU touches and scrubs.
+- A prefetch never changes what a load returns. The line is read coherently, and loads see it like any other filled line.
+
 ACE master port
 ===============
 

@@ -42,5 +42,6 @@ rtl/smb/dz_smb_buffer.sv
 rtl/amo/dz_amo_alu.sv
 rtl/amo/dz_amo_unit.sv
 rtl/maint/dz_maint_engine.sv
+rtl/pf/dz_pf_stride.sv
 rtl/top/dz_l1_cache.sv
 rtl/top/dz_l1_build.sv

@@ -5,7 +5,7 @@ module dz_pf_stride #(
     localparam int unsigned     StreamBits   = dz_pkg::dz_log2(Cfg.pf_streams),
     localparam int unsigned     LineAddrBits = dz_pkg::dz_line_addr_bits(Cfg),
     localparam int unsigned     DegreeBits   = 4,
-    localparam int unsigned     DistanceBits = 6
+    localparam int unsigned     DistanceBits = 8
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -187,9 +187,14 @@ module dz_pf_stride #(
   assign s3_confirmed = s3_hit_q && (s3_stride_q != '0) && (s3_stride_q == stride_q[s3_stream_q]);
   assign s3_trigger   = s3_valid_q && s3_confirmed;
 
+  // A miss to the stream's last line again (several accesses to one line) leaves it unchanged
+  logic s3_same_line;
+
+  assign s3_same_line = s3_hit_q && (s3_stride_q == '0);
+
   for (genvar stream = 0; stream < Streams; stream++) begin : gen_stream
     logic write_here;
-    assign write_here = s3_valid_q && (s3_stream_q == StreamBits'(stream));
+    assign write_here = s3_valid_q && !s3_same_line && (s3_stream_q == StreamBits'(stream));
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin

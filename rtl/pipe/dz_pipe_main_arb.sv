@@ -61,6 +61,10 @@ module dz_pipe_main_arb #(
     input logic [WayBits-1:0] mt_way_i,
     input logic mt_invalidate_i,
     input dz_pkg::dz_st_op_e mt_cbo_i,
+    // Prefetches
+    input logic pf_valid_i,
+    output logic pf_ready_o,
+    input logic [LineAddr-1:0] pf_line_i,
     // PLRU touches from load hits
     input logic touch_valid_i,
     input logic [SetBits-1:0] touch_set_i,
@@ -188,6 +192,7 @@ module dz_pipe_main_arb #(
   logic at_ok;
   logic drain_ok;
   logic mt_ok;
+  logic pf_ok;
   logic touch_ok;
   logic repair_ok;
   logic scrub_ok;
@@ -202,6 +207,7 @@ module dz_pipe_main_arb #(
   assign at_ok = at_valid_i && !set_busy(at_line_i[SetBits-1:0]) && data_wr_space_i;
   assign drain_ok = drain_valid_i && !set_busy(drain_line_i[SetBits-1:0]) && data_wr_space_i;
   assign mt_ok = mt_valid_i && !set_busy(mt_line_i[SetBits-1:0]) && data_wr_space_i;
+  assign pf_ok = pf_valid_i && !set_busy(pf_line_i[SetBits-1:0]);
   assign touch_ok = touch_q_valid && !set_busy(touch_q_set);
 
   // Repairs come right after installs, so an operation that met an error and retries finds the
@@ -219,6 +225,7 @@ module dz_pipe_main_arb #(
     at_ready_o    = 1'b0;
     drain_ready_o = 1'b0;
     mt_ready_o    = 1'b0;
+    pf_ready_o    = 1'b0;
     touch_q_pop   = 1'b0;
     clean_ready   = 1'b0;
     scrub_ready_o = 1'b0;
@@ -274,6 +281,10 @@ module dz_pipe_main_arb #(
       s0_op.way        = mt_way_i;
       s0_op.invalidate = mt_invalidate_i;
       s0_op.cbo        = mt_cbo_i;
+    end else if (pf_ok) begin
+      pf_ready_o = 1'b1;
+      s0_op.op   = DZ_MP_PREFETCH;
+      s0_op.line = pf_line_i;
     end else if (touch_ok) begin
       touch_q_pop = 1'b1;
       s0_op.op    = DZ_MP_TOUCH;
@@ -339,6 +350,9 @@ module dz_pipe_main_arb #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    s1_valid_q && s2_valid_q |-> s1_set != s2_set)
   else $error("dz_pipe_main_arb: two operations on one set in stages 1 and 2");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pf_ready_o |-> pf_valid_i)
+  else $error("dz_pipe_main_arb: prefetch taken that was not offered");
 `endif
 
 endmodule

@@ -85,6 +85,7 @@ module dz_pipe_main_commit #(
     output logic [WayBits-1:0] mshr_cmd_way_o,
     output dz_mshr_pkg::dz_mshr_op_e mshr_cmd_req_op_o,
     output logic mshr_cmd_store_o,
+    output logic mshr_cmd_prefetch_o,
     output logic mshr_done_valid_o,
     output logic [MshrBits-1:0] mshr_done_idx_o,
     output logic mshr_done_err_o,
@@ -300,7 +301,8 @@ module dz_pipe_main_commit #(
   assign mshr_cmd_line_o = s3_op_i.line;
   assign mshr_cmd_way_o = s3_dec_q.mshr_way;
   assign mshr_cmd_req_op_o = s3_dec_q.mshr_req;
-  assign mshr_cmd_store_o = (s3_op_i.op != DZ_MP_LOAD);
+  assign mshr_cmd_store_o = (s3_op_i.op != DZ_MP_LOAD) && (s3_op_i.op != DZ_MP_PREFETCH);
+  assign mshr_cmd_prefetch_o = (s3_op_i.op == DZ_MP_PREFETCH);
   assign mshr_done_valid_o = s3_valid_i && s3_dec_q.mshr_done;
   assign mshr_done_idx_o = s3_dec_q.mshr_idx;
   assign mshr_done_err_o = s3_op_i.inst_err;
@@ -446,6 +448,17 @@ module dz_pipe_main_commit #(
       data_wr_space_i, 3
   ))
   else $error("dz_pipe_main_commit: data write issued without queue space");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   mshr_cmd_valid_o && mshr_cmd_prefetch_o |->
+                   (mshr_cmd_op_o == DZ_MSHR_CMD_ALLOC) && (mshr_cmd_req_op_o == DZ_MSHR_READ_SHARED))
+  else $error("dz_pipe_main_commit: prefetch with a command other than a ReadShared allocation");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   s3_valid_i && (s3_op_i.op == DZ_MP_PREFETCH) |->
+                   !s3_dec_q.tag_wr && !s3_dec_q.data_wr && !s3_dec_q.ev_snp && !s3_dec_q.resv_clear ||
+                   s3_dec_q.mshr_cmd)
+  else $error("dz_pipe_main_commit: dropped prefetch with a side effect");
 `endif
 
 endmodule

@@ -17,6 +17,8 @@ module dz_pipe_main_decide #(
     localparam int unsigned Banks = dz_pkg::dz_banks(Cfg),
     localparam int unsigned Mshrs = Cfg.mshrs,
     localparam int unsigned MshrBits = dz_pkg::dz_mshr_bits(Cfg),
+    localparam int unsigned MshrCount = $clog2(Cfg.mshrs + 1),
+    localparam int unsigned PfReserve = dz_pipe_pkg::dz_pf_reserve(Cfg),
     localparam int unsigned EvictEntries = Cfg.evict_entries,
     localparam int unsigned EvictBits = dz_pkg::dz_log2(Cfg.evict_entries),
     localparam int unsigned EvictCount = $clog2(Cfg.evict_entries + 1),
@@ -104,6 +106,7 @@ module dz_pipe_main_decide #(
     input logic [Mshrs-1:0] mshr_ent_lost_i,
     input logic mshr_free_valid_i,
     input logic [MshrBits-1:0] mshr_free_idx_i,
+    input logic [MshrCount-1:0] mshr_free_count_i,
     // Eviction buffer
     output logic [LineAddr-1:0] ev_lk_line_o,
     input logic ev_lk_hit_i,
@@ -390,6 +393,11 @@ module dz_pipe_main_decide #(
       default:                                return DZ_ES_SCRUB;
     endcase
   endfunction
+
+  // A prefetch leaves the specification's reserve of MSHRs free for demand misses
+  logic s2_pf_mshr_ok;
+
+  assign s2_pf_mshr_ok = mshr_free_count_i > MshrCount'(PfReserve + (s3_mshr_alloc_i ? 1 : 0));
 
   // Snoop answer from the array state and from an eviction entry
   logic [4:0] s2_snp_cr;
@@ -843,6 +851,18 @@ module dz_pipe_main_decide #(
         s2_dec = scrub_decision(s2_dec);
       end
 
+      DZ_MP_PREFETCH: begin
+        // Only an allocation is kept; every other outcome drops the prefetch. A line with a
+        // buffered store is left to the store, which fetches it Unique.
+        if (!s2_hit && !s2_smb_hit_q && s2_pf_mshr_ok) begin
+          s2_dec = miss_path(s2_dec, 1'b0, 1'b0);
+          if (!s2_dec.mshr_cmd || (s2_dec.mshr_op != DZ_MSHR_CMD_ALLOC)) begin
+            s2_dec          = '0;
+            s2_dec.rsp_kind = DZ_SR_DONE;
+          end
+        end
+      end
+
       DZ_MP_CLEAN: begin
         if (s2_hit && ((s2_hit_state == DZ_STATE_UD) || (s2_hit_state == DZ_STATE_SD))) begin
           s2_dec.tag_wr    = 1'b1;
@@ -884,14 +904,17 @@ module dz_pipe_main_decide #(
 
   // Banks the stage-2 operation may read, from its kind and the registered lookups only. The bank
   // write queues hold their drains on these banks, so the drain does not wait for the tag compare.
-  // A replayed load reads only a victim, which needs a free MSHR and a line neither pending nor in
-  // the eviction buffer. A store or atomic whose line is in the eviction buffer waits unread.
+  // A replayed load or a prefetch reads only a victim, which needs a free MSHR and a line neither
+  // pending nor in the eviction buffer. A store or atomic whose line is in the eviction buffer waits unread.
   logic s2_may_read;
 
   always_comb begin
     case (s2_op_i.op)
       DZ_MP_LOAD: begin
         s2_may_read = s2_mshr_free && !s2_mshr_hit_q && !s2_ev_hit_q;
+      end
+      DZ_MP_PREFETCH: begin
+        s2_may_read = s2_mshr_free && !s2_mshr_hit_q && !s2_ev_hit_q && s2_pf_mshr_ok;
       end
       DZ_MP_DRAIN, DZ_MP_AMO_RD, DZ_MP_AMO_WR: begin
         s2_may_read = !s2_ev_hit_q;

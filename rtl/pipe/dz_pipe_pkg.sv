@@ -24,7 +24,8 @@ package dz_pipe_pkg;
     DZ_MP_INIT    = 4'd8,  // reset sweep of one set
     DZ_MP_TOUCH   = 4'd9,  // PLRU update from a load hit
     DZ_MP_CLEAN   = 4'd10, // WriteClean answered: the line turns clean
-    DZ_MP_SCRUB   = 4'd11  // repair or background scrub of one set and way
+    DZ_MP_SCRUB   = 4'd11, // repair or background scrub of one set and way
+    DZ_MP_PREFETCH = 4'd12  // line read ahead of demand, dropped when it cannot proceed
   } dz_mp_op_e;
 
   // ERROR LOG CLASSES (ERR_STATUS BITS) AND SOURCES (ERR_TYPE.SOURCE)
@@ -65,11 +66,12 @@ package dz_pipe_pkg;
     DZ_AT_SC  = 2'd2
   } dz_at_kind_e;
 
-  // MAIN PIPE ENTRY INDEX
-  // Wide enough for an MSHR, eviction entry, snoop slot, replay entry or store-merge entry
+  // DERIVED FROM THE CONFIGURATION
+  // Each function reads only some fields of the struct
   /* verilator lint_off UNUSEDSIGNAL */
+
+  // Main-pipe entry index, wide enough for an MSHR, eviction, snoop, replay or store-merge entry
   function automatic int unsigned dz_main_idx_bits(dz_pkg::dz_cfg_t cfg);
-    /* verilator lint_on UNUSEDSIGNAL */
     int unsigned bits;
     bits = dz_pkg::dz_log2(cfg.mshrs);
     if (dz_pkg::dz_log2(cfg.evict_entries) > bits) begin
@@ -86,5 +88,11 @@ package dz_pipe_pkg;
     end
     return bits;
   endfunction
+
+  // MSHRs a prefetch must leave free for demand misses: a quarter of them, at least one
+  function automatic int unsigned dz_pf_reserve(dz_pkg::dz_cfg_t cfg);
+    return (cfg.mshrs / 4 > 1) ? cfg.mshrs / 4 : 1;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage

@@ -107,6 +107,10 @@ module dz_l1_cache #(
 
   apb_rsp_t                                      apb_rsp;
   logic                                          regs_irq;
+  logic                                          pf_enable;
+  logic     [                   4:0]             pf_streams;
+  logic     [                   3:0]             pf_degree;
+  logic     [                   7:0]             pf_distance;
 
   assign irq_o = regs_irq && rst_ni;
 
@@ -127,14 +131,14 @@ module dz_l1_cache #(
       .rst_ni               (rst_n),
       .apb_req_i            (apb_req_i),
       .apb_rsp_o            (apb_rsp),
-      .prefetch_enable_o    (),
+      .prefetch_enable_o    (pf_enable),
       .scrub_enable_o       (scrub_enable),
       .ecc_correct_enable_o (ecc_correct),
       .evict_notify_enable_o(evict_notify),
       .scrub_interval_o     (scrub_interval),
-      .pf_streams_o         (),
-      .pf_degree_o          (),
-      .pf_distance_o        (),
+      .pf_streams_o         (pf_streams),
+      .pf_degree_o          (pf_degree),
+      .pf_distance_o        (pf_distance),
       .lr_window_o          (lr_window),
       .flush_start_o        (flush_start),
       .flush_invalidate_o   (flush_invalidate),
@@ -493,6 +497,8 @@ module dz_l1_cache #(
   logic                        [          WayBits-1:0] mshr_cmd_way;
   dz_mshr_pkg::dz_mshr_op_e                            mshr_cmd_req;
   logic                                                mshr_cmd_store;
+  logic                                                mshr_cmd_prefetch;
+  logic                        [$clog2(Mshrs + 1)-1:0] mshr_free_count;
   logic                                                mshr_ar_valid;
   logic                                                mshr_ar_ready;
   logic                        [         MshrBits-1:0] mshr_ar_idx;
@@ -541,14 +547,14 @@ module dz_l1_cache #(
       .rsv_way_mask_o   (mshr_rsv_mask),
       .free_valid_o     (mshr_free_valid),
       .free_idx_o       (mshr_free_idx),
-      .free_count_o     (),
+      .free_count_o     (mshr_free_count),
       .cmd_valid_i      (mshr_cmd_valid),
       .cmd_op_i         (mshr_cmd_op),
       .cmd_idx_i        (mshr_cmd_idx),
       .cmd_line_i       (mshr_cmd_line),
       .cmd_way_i        (mshr_cmd_way),
       .cmd_req_op_i     (mshr_cmd_req),
-      .cmd_prefetch_i   (1'b0),
+      .cmd_prefetch_i   (mshr_cmd_prefetch),
       .cmd_store_i      (mshr_cmd_store),
       .ar_valid_o       (mshr_ar_valid),
       .ar_ready_i       (mshr_ar_ready),
@@ -1406,6 +1412,49 @@ module dz_l1_cache #(
       .req_source_o   (scrub_source)
   );
 
+  // PREFETCHER
+  // Trained on demand misses: a load that finds its line pending, and a demand operation that
+  // allocates an MSHR or merges a store into one. The main-pipe event wins a cycle with both.
+  localparam int unsigned PfStreams = Cfg.pf_streams;
+
+  logic                      pf_train_valid;
+  logic [      LineAddr-1:0] pf_train_line;
+  logic                      pf_mp_miss;
+  logic                      pf_lp_miss;
+  logic [     PfStreams-1:0] pf_stream_enable;
+  logic                      pf_req_valid;
+  logic                      pf_req_ready;
+  logic [      LineAddr-1:0] pf_req_line;
+
+  assign pf_mp_miss = mshr_cmd_valid && !mshr_cmd_prefetch &&
+      (((mshr_cmd_op == dz_mshr_pkg::DZ_MSHR_CMD_ALLOC) &&
+        (mshr_cmd_req != dz_mshr_pkg::DZ_MSHR_CLEAN_UNIQUE)) ||
+       (mshr_cmd_op == dz_mshr_pkg::DZ_MSHR_CMD_MERGE_STORE) ||
+       (mshr_cmd_op == dz_mshr_pkg::DZ_MSHR_CMD_SET_UPGRADE));
+  assign pf_lp_miss = rq_alloc_valid && (rq_alloc_cond == DZ_RQ_MSHR);
+  assign pf_train_valid = pf_mp_miss || pf_lp_miss;
+  assign pf_train_line = pf_mp_miss ? mshr_cmd_line : rq_alloc_addr[PaBits-1:dz_offset_bits(Cfg)];
+
+  for (genvar stream = 0; stream < PfStreams; stream++) begin : gen_pf_stream
+    assign pf_stream_enable[stream] = (32'(pf_streams) > stream);
+  end
+
+  dz_pf_stride #(
+      .Cfg(Cfg)
+  ) u_pf (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .enable_i       (pf_enable),
+      .stream_enable_i(pf_stream_enable),
+      .degree_i       (pf_degree),
+      .distance_i     (pf_distance),
+      .train_valid_i  (pf_train_valid),
+      .train_line_i   (pf_train_line),
+      .req_valid_o    (pf_req_valid),
+      .req_ready_i    (pf_req_ready),
+      .req_line_o     (pf_req_line)
+  );
+
   // MAIN PIPE
   dz_pipe_main #(
       .Cfg(Cfg)
@@ -1492,6 +1541,9 @@ module dz_l1_cache #(
       .mt_rsp_kind_o      (mt_rsp_kind),
       .mt_rsp_wait_o      (mt_rsp_wait),
       .init_active_i      (init_active),
+      .pf_valid_i         (pf_req_valid),
+      .pf_ready_o         (pf_req_ready),
+      .pf_line_i          (pf_req_line),
       .touch_valid_i      (lp_touch_valid),
       .touch_set_i        (lp_touch_set),
       .touch_way_i        (lp_touch_way),
@@ -1547,6 +1599,7 @@ module dz_l1_cache #(
       .mshr_ent_lost_i    (mshr_lost),
       .mshr_free_valid_i  (mshr_free_valid),
       .mshr_free_idx_i    (mshr_free_idx),
+      .mshr_free_count_i  (mshr_free_count),
       .mshr_cmd_valid_o   (mshr_cmd_valid),
       .mshr_cmd_op_o      (mshr_cmd_op),
       .mshr_cmd_idx_o     (mshr_cmd_idx),
@@ -1554,6 +1607,7 @@ module dz_l1_cache #(
       .mshr_cmd_way_o     (mshr_cmd_way),
       .mshr_cmd_req_op_o  (mshr_cmd_req),
       .mshr_cmd_store_o   (mshr_cmd_store),
+      .mshr_cmd_prefetch_o(mshr_cmd_prefetch),
       .mshr_done_valid_o  (mshr_done_valid),
       .mshr_done_idx_o    (mshr_done_idx),
       .mshr_done_err_o    (mshr_done_err),

@@ -23,7 +23,7 @@ module tb_pf #(
   logic enable;
   logic [Streams-1:0] stream_enable;
   logic [3:0] degree;
-  logic [5:0] distance;
+  logic [7:0] distance;
   logic train_valid;
   logic [LineAddrBits-1:0] train_line;
   logic req_valid;
@@ -114,7 +114,7 @@ module tb_pf #(
   // One stream with widely spaced misses: every miss from the third on issues a full burst
   task automatic single_stream(int page, int start, int stride, int ahead, int deg, int misses);
     logic [LineAddrBits-1:0] line;
-    distance = 6'(ahead);
+    distance = 8'(ahead);
     degree   = 4'(deg);
     seen.delete();
     for (int k = 0; k < misses; k++) begin
@@ -139,7 +139,7 @@ module tb_pf #(
     enable = 1'b1;
     stream_enable = '1;
     degree = 4'd2;
-    distance = 6'd4;
+    distance = 8'd4;
     train_valid = 1'b0;
     train_line = '0;
     @(posedge clk);
@@ -159,7 +159,7 @@ module tb_pf #(
     // TWO STREAMS ON TWO PAGES
     if (Streams >= 2) begin
       logic [LineAddrBits-1:0] line;
-      distance = 6'd2;
+      distance = 8'd2;
       degree   = 4'd2;
       for (int k = 0; k < 6; k++) begin
         line = page_base(30) | LineAddrBits'(k);
@@ -189,7 +189,7 @@ module tb_pf #(
     // BACK-TO-BACK MISSES
     // Misses every cycle must train through the forwarding paths
     degree   = 4'd1;
-    distance = 6'd3;
+    distance = 8'd3;
     seen.delete();
     @(negedge clk);
     for (int k = 0; k < 12; k++) begin
@@ -211,7 +211,7 @@ module tb_pf #(
     // Every request stays in the page of a recent miss and on that miss's stride line
     random_ready = 1'b1;
     degree = 4'd3;
-    distance = 6'd2;
+    distance = 8'd2;
     begin
       int pages[$];
       for (int k = 0; k < 3000; k++) begin

@@ -318,7 +318,7 @@ module dz_pipe_main_commit #(
       s3_dec_q.ev_state
   ) ? DZ_EVICT_WRITE_BACK : DZ_EVICT_EVICT;
   assign ev_alloc_data_o = s3_rd_line;
-  assign ev_alloc_poison_o = s3_rd_poison;
+  assign ev_alloc_poison_o = s3_dec_q.data_rd ? s3_rd_poison : '0;
   assign ev_alloc_keep_o = s3_dec_q.ev_keep;
   assign ev_snp_valid_o = s3_valid_i && s3_dec_q.ev_snp;
   assign ev_snp_idx_o = s3_ev_idx_q;
@@ -385,8 +385,17 @@ module dz_pipe_main_commit #(
 
   assign mt_rsp_valid_o = s3_valid_i && ((s3_op_i.op == DZ_MP_INIT) || (s3_op_i.op == DZ_MP_CBO) ||
                                          (s3_op_i.op == DZ_MP_FLUSH));
-  // A flush that wrote a line back tells the engine which entry to wait for
-  assign mt_rsp_kind_o = ((s3_op_i.op == DZ_MP_FLUSH) && s3_ev_alloc_o) ? DZ_SR_EVICT : s3_kind;
+  // A flush that wrote a line back tells the engine which entry to wait for. A clean line
+  // dropped with Evict notifications off has no entry to wait for.
+  always_comb begin
+    if ((s3_op_i.op == DZ_MP_FLUSH) && s3_ev_alloc_o) begin
+      mt_rsp_kind_o = DZ_SR_EVICT;
+    end else if ((s3_kind == DZ_SR_EVICT) && s3_ev_alloc_o && !ev_alloc_valid_o) begin
+      mt_rsp_kind_o = DZ_SR_DONE;
+    end else begin
+      mt_rsp_kind_o = s3_kind;
+    end
+  end
   assign mt_rsp_wait_o = s3_dec_q.ev_alloc ? WaitBits'(ev_alloc_idx_i) : s3_wait;
   assign mt_rsp_bcast_o = s3_dec_q.bcast;
 

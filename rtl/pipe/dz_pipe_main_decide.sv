@@ -787,11 +787,18 @@ module dz_pipe_main_decide #(
               s2_dec.resv_clear = resv_valid_i && (resv_line_i == s2_op_i.line);
             end
           end
+        end else if (s2_hit && (s2_op_i.cbo != DZ_ST_CBO_CLEAN) && s2_unique && !s2_ev_free) begin
+          s2_dec.rsp_kind = DZ_SR_RETRY;
         end else if (s2_hit && (s2_op_i.cbo != DZ_ST_CBO_CLEAN)) begin
+          // A clean Unique line leaves with an Evict, which stage 3 drops when notifications
+          // are off. A Shared copy is dropped here and its CleanInvalid follows.
           s2_dec.tag_wr     = 1'b1;
           s2_dec.tag_mask   = Ways'(1) << s2_hit_way;
           s2_dec.tag_state  = DZ_STATE_I;
           s2_dec.resv_clear = resv_valid_i && (resv_line_i == s2_op_i.line);
+          s2_dec.ev_alloc   = s2_unique;
+          s2_dec.ev_state   = s2_hit_state;
+          s2_dec.rsp_kind   = s2_unique ? DZ_SR_EVICT : DZ_SR_DONE;
         end
       end
 
@@ -853,8 +860,9 @@ module dz_pipe_main_decide #(
 
       DZ_MP_PREFETCH: begin
         // Only an allocation is kept; every other outcome drops the prefetch. A line with a
-        // buffered store is left to the store, which fetches it Unique.
-        if (!s2_hit && !s2_smb_hit_q && s2_pf_mshr_ok) begin
+        // buffered store is left to the store, which fetches it Unique. A set with an
+        // uncorrectable tag may hold the line in that way, so nothing is fetched into it.
+        if (!s2_hit && !s2_smb_hit_q && !s2_ue_any && s2_pf_mshr_ok) begin
           s2_dec = miss_path(s2_dec, 1'b0, 1'b0);
           if (!s2_dec.mshr_cmd || (s2_dec.mshr_op != DZ_MSHR_CMD_ALLOC)) begin
             s2_dec          = '0;

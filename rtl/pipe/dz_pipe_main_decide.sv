@@ -1,4 +1,4 @@
-// Main pipe stages 1 and 2: array reads, lookups, tag compare, victim choice and the decision.
+// Main pipe stage 2: the decision of each operation from its lookups and tag compare.
 module dz_pipe_main_decide #(
     parameter dz_pkg::dz_cfg_t Cfg = dz_pkg::DzL1Default,
     parameter type op_t = logic,
@@ -129,258 +129,144 @@ module dz_pipe_main_decide #(
   import dz_mshr_pkg::*;
   import dz_evict_pkg::*;
 
-  logic [SetBits-1:0] s1_set;
   logic [SetBits-1:0] s2_set;
+  logic [TagBits-1:0] s2_tag;
 
-  assign s1_set           = s1_op_i.line[SetBits-1:0];
-  assign s2_set           = s2_op_i.line[SetBits-1:0];
-
-  // STAGE 1: READS AND LOOKUPS
-  assign tag_rd_en_o      = s1_valid_i;
-  assign tag_rd_set_o     = s1_set;
-  assign plru_rd_en_o     = s1_valid_i;
-  assign plru_rd_set_o    = s1_set;
-  assign mshr_lk_line_o   = s1_op_i.line;
-  assign mshr_rsv_set_o   = s1_set;
-  assign ev_lk_line_o     = s1_op_i.line;
-  assign rack_pend_line_o = s1_op_i.line;
-  assign smb_lk_line_o    = s1_op_i.line;
-  assign rq_lk_line_o     = s1_op_i.line;
-  assign alt_rd_en_o      = s1_valid_i && (s1_op_i.op == DZ_MP_SCRUB);
-  assign alt_rd_set_o     = s1_set;
-
-  // Lookup results, and the stage-3 writes of this cycle replayed over the stage-2 read results
-  logic                      s2_mshr_hit_q;
-  logic      [ MshrBits-1:0] s2_mshr_idx_q;
-  logic      [     Ways-1:0] s2_rsv_q;
-  logic                      s2_ev_hit_q;
-  logic      [EvictBits-1:0] s2_ev_idx_q;
-  dz_state_e                 s2_ev_state_q;
-  logic                      s2_ev_committed_q;
-  logic                      s2_rack_hit_q;
-  logic                      s2_smb_hit_q;
-  logic                      s2_rq_hit_q;
-  logic                      s2_byp_tag_q;
-  logic      [     Ways-1:0] s2_byp_mask_q;
-  logic      [  TagBits-1:0] s2_byp_tag_value_q;
-  dz_state_e                 s2_byp_state_q;
-  logic                      s2_byp_plru_q;
-  logic      [ TreeBits-1:0] s2_byp_plru_bits_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s2_mshr_hit_q      <= 1'b0;
-      s2_mshr_idx_q      <= '0;
-      s2_rsv_q           <= '0;
-      s2_ev_hit_q        <= 1'b0;
-      s2_ev_idx_q        <= '0;
-      s2_ev_state_q      <= DZ_STATE_I;
-      s2_ev_committed_q  <= 1'b0;
-      s2_rack_hit_q      <= 1'b0;
-      s2_smb_hit_q       <= 1'b0;
-      s2_rq_hit_q        <= 1'b0;
-      s2_byp_tag_q       <= 1'b0;
-      s2_byp_mask_q      <= '0;
-      s2_byp_tag_value_q <= '0;
-      s2_byp_state_q     <= DZ_STATE_I;
-      s2_byp_plru_q      <= 1'b0;
-      s2_byp_plru_bits_q <= '0;
-    end else if (s1_valid_i) begin
-      s2_mshr_hit_q      <= mshr_lk_hit_i;
-      s2_mshr_idx_q      <= mshr_lk_idx_i;
-      s2_rsv_q           <= mshr_rsv_way_mask_i;
-      s2_ev_hit_q        <= ev_lk_hit_i;
-      s2_ev_idx_q        <= ev_lk_idx_i;
-      s2_ev_state_q      <= ev_lk_state_i;
-      s2_ev_committed_q  <= ev_lk_committed_i;
-      s2_rack_hit_q      <= rack_pend_hit_i;
-      s2_smb_hit_q       <= smb_lk_hit_i;
-      s2_rq_hit_q        <= rq_lk_hit_i;
-      s2_byp_tag_q       <= s3_tag_wr_i && (s3_set_i == s1_set);
-      s2_byp_mask_q      <= s3_tag_mask_i;
-      s2_byp_tag_value_q <= s3_tag_value_i;
-      s2_byp_state_q     <= s3_tag_state_i;
-      s2_byp_plru_q      <= s3_plru_wr_i && (s3_set_i == s1_set);
-      s2_byp_plru_bits_q <= s3_plru_bits_i;
-    end
-  end
-
-  // STAGE 2: COMPARE
-  logic      [    Ways-1:0][TagBits-1:0] s2_tags;
-  dz_state_e [    Ways-1:0]              s2_states;
-  logic      [    Ways-1:0]              s2_ue;
-  logic      [    Ways-1:0]              s2_ce;
-  logic      [    Ways-1:0][TagBits-1:0] s2_alt_tags;
-  dz_state_e [    Ways-1:0]              s2_alt_states;
-  logic      [    Ways-1:0]              s2_alt_ue;
-  logic      [    Ways-1:0]              s2_alt_ce;
-  logic      [TreeBits-1:0]              s2_plru;
-
-  always_comb begin
-    for (int unsigned way = 0; way < Ways; way++) begin
-      if (s2_byp_tag_q && s2_byp_mask_q[way]) begin
-        s2_tags[way]       = s2_byp_tag_value_q;
-        s2_states[way]     = s2_byp_state_q;
-        s2_ue[way]         = 1'b0;
-        s2_ce[way]         = 1'b0;
-        s2_alt_tags[way]   = s2_byp_tag_value_q;
-        s2_alt_states[way] = s2_byp_state_q;
-        s2_alt_ue[way]     = 1'b0;
-        s2_alt_ce[way]     = 1'b0;
-      end else begin
-        s2_tags[way]       = tag_rd_tag_i[way];
-        s2_states[way]     = tag_rd_state_i[way];
-        s2_ue[way]         = tag_rd_ue_i[way];
-        s2_ce[way]         = tag_rd_ce_i[way];
-        s2_alt_tags[way]   = alt_rd_tag_i[way];
-        s2_alt_states[way] = alt_rd_state_i[way];
-        s2_alt_ue[way]     = alt_rd_ue_i[way];
-        s2_alt_ce[way]     = alt_rd_ce_i[way];
-      end
-      // Lines are all Invalid while the reset sweep runs, and the RAMs hold no codes yet
-      if (init_active_i) begin
-        s2_states[way] = DZ_STATE_I;
-        s2_ue[way]     = 1'b0;
-        s2_ce[way]     = 1'b0;
-        s2_alt_ue[way] = 1'b0;
-        s2_alt_ce[way] = 1'b0;
-      end
-    end
-    s2_plru = s2_byp_plru_q ? s2_byp_plru_bits_q : plru_rd_bits_i;
-  end
-
-  logic      [TagBits-1:0] s2_tag;
-  logic      [   Ways-1:0] s2_hit_vec;
-  logic                    s2_hit;
-  logic      [WayBits-1:0] s2_hit_way;
-  dz_state_e               s2_hit_state;
-  logic                    s2_unique;
-  logic                    s2_shared;
-
+  assign s2_set = s2_op_i.line[SetBits-1:0];
   assign s2_tag = s2_op_i.line[LineAddr-1:SetBits];
 
-  for (genvar way = 0; way < Ways; way++) begin : gen_compare
-    assign s2_hit_vec[way] = (s2_states[way] != DZ_STATE_I) && (s2_states[way] != DZ_STATE_PT) &&
-                             !s2_ue[way] && (s2_tags[way] == s2_tag);
-  end
-
-  dz_find_first #(
-      .N(Ways)
-  ) u_hit_way (
-      .in_i    (s2_hit_vec),
-      .onehot_o(),
-      .index_o (s2_hit_way),
-      .valid_o (s2_hit)
-  );
-
-  assign s2_hit_state = s2_hit ? s2_states[s2_hit_way] : DZ_STATE_I;
-  assign s2_unique    = s2_hit && dz_state_unique(s2_hit_state);
-  assign s2_shared    = s2_hit && !s2_unique;
-
-  // Victim: an Invalid way first, else PLRU over ways neither reserved nor poisoned
-  logic      [    Ways-1:0] s2_avail;
-  logic      [    Ways-1:0] s2_invalid;
-  logic      [ WayBits-1:0] s2_invalid_way;
-  logic                     s2_invalid_any;
-  logic      [ WayBits-1:0] s2_plru_way;
-  logic                     s2_plru_any;
-  logic      [ WayBits-1:0] s2_victim_way;
-  logic                     s2_victim_any;
-  dz_state_e                s2_victim_state;
-  logic      [TreeBits-1:0] s2_plru_next;
-  logic      [ WayBits-1:0] s2_touch_way;
-
-  // A line with a CMO broadcast open is no victim, so its eviction never overlaps the broadcast.
-  // Nor is a line under a WriteClean, which keeps its copy in the array until the B.
-  logic [Ways-1:0] s2_cmo_way;
-  logic [Ways-1:0] s2_keep_way;
-
-  for (genvar way = 0; way < Ways; way++) begin : gen_avail
-    logic [EvictEntries-1:0] keep_match;
-    for (genvar entry = 0; entry < EvictEntries; entry++) begin : gen_keep
-      assign keep_match[entry] = ev_keep_i[entry] && ({s2_tags[way], s2_set} == ev_line_i[entry]);
-    end
-    assign s2_keep_way[way] = (s2_states[way] != DZ_STATE_I) && (|keep_match);
-    assign s2_cmo_way[way] = cmo_busy_i && (s2_states[way] != DZ_STATE_I) &&
-                             ({s2_tags[way], s2_set} == cmo_line_i);
-    assign s2_avail[way] = !s2_rsv_q[way] && (s2_states[way] != DZ_STATE_PD) &&
-                           (s2_states[way] != DZ_STATE_PT) && !s2_ue[way] &&
-                           !(lock_valid_i && (s2_states[way] != DZ_STATE_I) &&
-                             ({s2_tags[way], s2_set} == lock_line_i)) && !s2_cmo_way[way] &&
-                           !s2_keep_way[way];
-    assign s2_invalid[way] = s2_avail[way] && (s2_states[way] == DZ_STATE_I);
-  end
-
-  dz_find_first #(
-      .N(Ways)
-  ) u_invalid_way (
-      .in_i    (s2_invalid),
-      .onehot_o(),
-      .index_o (s2_invalid_way),
-      .valid_o (s2_invalid_any)
-  );
-
-  dz_tag_plru_tree #(
-      .Cfg(Cfg)
-  ) u_plru_tree (
-      .bits_i        (s2_plru),
-      .touch_way_i   (s2_touch_way),
-      .bits_o        (s2_plru_next),
-      .avail_i       (s2_avail),
-      .victim_way_o  (s2_plru_way),
-      .victim_valid_o(s2_plru_any)
-  );
-
-  assign s2_victim_way = s2_invalid_any ? s2_invalid_way : s2_plru_way;
-  assign s2_victim_any = s2_invalid_any || s2_plru_any;
-  assign s2_victim_state = s2_states[s2_victim_way];
-  assign s2_touch_way    = ((s2_op_i.op == DZ_MP_INSTALL) || (s2_op_i.op == DZ_MP_TOUCH)) ?
-                           s2_op_i.way : s2_hit_way;
-
-  // Resources taken or released by the operation in stage 3 are not yet visible in the
-  // registered counts. An MSHR freed in stage 3 is allocated from the registered free index
-  // one cycle later, when the allocating operation is in stage 3 itself.
+  // STAGES 1 AND 2: LOOKUPS AND COMPARE
+  logic s2_mshr_hit_q;
+  logic [MshrBits-1:0] s2_mshr_idx_q;
+  logic [Ways-1:0] s2_rsv_q;
+  logic s2_ev_hit_q;
+  logic [EvictBits-1:0] s2_ev_idx_q;
+  dz_state_e s2_ev_state_q;
+  logic s2_ev_committed_q;
+  logic s2_rack_hit_q;
+  logic s2_smb_hit_q;
+  logic s2_rq_hit_q;
   logic s2_mshr_free;
   logic s2_ev_free;
-
-  assign s2_mshr_free = (mshr_free_valid_i && !s3_mshr_alloc_i) || s3_mshr_release_i;
-  assign s2_ev_free   = (ev_free_count_i > (s3_ev_alloc_i ? EvictCount'(1) : EvictCount'(0)));
-
-  // POISONED WAYS AND TAG ERRORS
-  // A way whose tag was lost may have held the requested line dirty, so a miss in its set is an
-  // error. So is a miss in a set whose ways are all poisoned, which has no way to offer.
-  logic [   Ways-1:0] s2_pt_vec;
-  logic [   Ways-1:0] s2_poisoned_vec;
-  logic               s2_poisoned_set;
+  logic [Ways-1:0][TagBits-1:0] s2_tags;
+  dz_state_e [Ways-1:0] s2_states;
+  logic [Ways-1:0] s2_ue;
+  logic [Ways-1:0] s2_ce;
+  logic [Ways-1:0][TagBits-1:0] s2_alt_tags;
+  dz_state_e [Ways-1:0] s2_alt_states;
+  logic [Ways-1:0] s2_alt_ue;
+  logic [Ways-1:0] s2_alt_ce;
+  logic s2_hit;
+  logic [WayBits-1:0] s2_hit_way;
+  dz_state_e s2_hit_state;
+  logic s2_unique;
+  logic s2_shared;
+  logic [WayBits-1:0] s2_victim_way;
+  logic s2_victim_any;
+  dz_state_e s2_victim_state;
+  logic [TreeBits-1:0] s2_plru_next;
+  logic [Ways-1:0] s2_cmo_way;
+  logic s2_poisoned_set;
   logic [WayBits-1:0] s2_ue_way;
-  logic               s2_ue_any;
+  logic s2_ue_any;
   logic [WayBits-1:0] s2_ce_way;
-  logic               s2_ce_any;
+  logic s2_ce_any;
 
-  for (genvar way = 0; way < Ways; way++) begin : gen_poisoned
-    assign s2_pt_vec[way] = !s2_ue[way] && (s2_states[way] == DZ_STATE_PT);
-    assign s2_poisoned_vec[way] = !s2_ue[way] && !s2_rsv_q[way] &&
-                                  ((s2_states[way] == DZ_STATE_PD) || (s2_states[way] == DZ_STATE_PT));
-  end
-
-  assign s2_poisoned_set = (s2_pt_vec != '0) || (s2_poisoned_vec == '1);
-
-  dz_find_first #(
-      .N(Ways)
-  ) u_ue_way (
-      .in_i    (s2_ue),
-      .onehot_o(),
-      .index_o (s2_ue_way),
-      .valid_o (s2_ue_any)
-  );
-
-  dz_find_first #(
-      .N(Ways)
-  ) u_ce_way (
-      .in_i    (s2_ce),
-      .onehot_o(),
-      .index_o (s2_ce_way),
-      .valid_o (s2_ce_any)
+  dz_pipe_main_lookup #(
+      .Cfg (Cfg),
+      .op_t(op_t)
+  ) u_lookup (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .s1_valid_i         (s1_valid_i),
+      .s1_op_i            (s1_op_i),
+      .s2_valid_i         (s2_valid_i),
+      .s2_op_i            (s2_op_i),
+      .s3_tag_wr_i        (s3_tag_wr_i),
+      .s3_set_i           (s3_set_i),
+      .s3_tag_mask_i      (s3_tag_mask_i),
+      .s3_tag_value_i     (s3_tag_value_i),
+      .s3_tag_state_i     (s3_tag_state_i),
+      .s3_plru_wr_i       (s3_plru_wr_i),
+      .s3_plru_bits_i     (s3_plru_bits_i),
+      .s3_mshr_alloc_i    (s3_mshr_alloc_i),
+      .s3_mshr_release_i  (s3_mshr_release_i),
+      .s3_ev_alloc_i      (s3_ev_alloc_i),
+      .tag_rd_en_o        (tag_rd_en_o),
+      .tag_rd_set_o       (tag_rd_set_o),
+      .tag_rd_tag_i       (tag_rd_tag_i),
+      .tag_rd_state_i     (tag_rd_state_i),
+      .tag_rd_ue_i        (tag_rd_ue_i),
+      .tag_rd_ce_i        (tag_rd_ce_i),
+      .alt_rd_en_o        (alt_rd_en_o),
+      .alt_rd_set_o       (alt_rd_set_o),
+      .alt_rd_tag_i       (alt_rd_tag_i),
+      .alt_rd_state_i     (alt_rd_state_i),
+      .alt_rd_ce_i        (alt_rd_ce_i),
+      .alt_rd_ue_i        (alt_rd_ue_i),
+      .plru_rd_en_o       (plru_rd_en_o),
+      .plru_rd_set_o      (plru_rd_set_o),
+      .plru_rd_bits_i     (plru_rd_bits_i),
+      .init_active_i      (init_active_i),
+      .smb_lk_line_o      (smb_lk_line_o),
+      .rq_lk_line_o       (rq_lk_line_o),
+      .rq_lk_hit_i        (rq_lk_hit_i),
+      .smb_lk_hit_i       (smb_lk_hit_i),
+      .lock_valid_i       (lock_valid_i),
+      .lock_line_i        (lock_line_i),
+      .ev_keep_i          (ev_keep_i),
+      .ev_line_i          (ev_line_i),
+      .cmo_busy_i         (cmo_busy_i),
+      .cmo_line_i         (cmo_line_i),
+      .mshr_lk_line_o     (mshr_lk_line_o),
+      .mshr_lk_hit_i      (mshr_lk_hit_i),
+      .mshr_lk_idx_i      (mshr_lk_idx_i),
+      .mshr_rsv_set_o     (mshr_rsv_set_o),
+      .mshr_rsv_way_mask_i(mshr_rsv_way_mask_i),
+      .mshr_free_valid_i  (mshr_free_valid_i),
+      .ev_lk_line_o       (ev_lk_line_o),
+      .ev_lk_hit_i        (ev_lk_hit_i),
+      .ev_lk_idx_i        (ev_lk_idx_i),
+      .ev_lk_state_i      (ev_lk_state_i),
+      .ev_lk_committed_i  (ev_lk_committed_i),
+      .ev_free_count_i    (ev_free_count_i),
+      .rack_pend_line_o   (rack_pend_line_o),
+      .rack_pend_hit_i    (rack_pend_hit_i),
+      .s2_mshr_hit_o      (s2_mshr_hit_q),
+      .s2_mshr_idx_o      (s2_mshr_idx_q),
+      .s2_rsv_o           (s2_rsv_q),
+      .s2_ev_hit_o        (s2_ev_hit_q),
+      .s2_ev_idx_o        (s2_ev_idx_q),
+      .s2_ev_state_o      (s2_ev_state_q),
+      .s2_ev_committed_o  (s2_ev_committed_q),
+      .s2_rack_hit_o      (s2_rack_hit_q),
+      .s2_smb_hit_o       (s2_smb_hit_q),
+      .s2_rq_hit_o        (s2_rq_hit_q),
+      .s2_mshr_free_o     (s2_mshr_free),
+      .s2_ev_free_o       (s2_ev_free),
+      .s2_tags_o          (s2_tags),
+      .s2_states_o        (s2_states),
+      .s2_ue_o            (s2_ue),
+      .s2_ce_o            (s2_ce),
+      .s2_alt_tags_o      (s2_alt_tags),
+      .s2_alt_states_o    (s2_alt_states),
+      .s2_alt_ue_o        (s2_alt_ue),
+      .s2_alt_ce_o        (s2_alt_ce),
+      .s2_hit_o           (s2_hit),
+      .s2_hit_way_o       (s2_hit_way),
+      .s2_hit_state_o     (s2_hit_state),
+      .s2_unique_o        (s2_unique),
+      .s2_shared_o        (s2_shared),
+      .s2_victim_way_o    (s2_victim_way),
+      .s2_victim_any_o    (s2_victim_any),
+      .s2_victim_state_o  (s2_victim_state),
+      .s2_plru_next_o     (s2_plru_next),
+      .s2_cmo_way_o       (s2_cmo_way),
+      .s2_poisoned_set_o  (s2_poisoned_set),
+      .s2_ue_way_o        (s2_ue_way),
+      .s2_ue_any_o        (s2_ue_any),
+      .s2_ce_way_o        (s2_ce_way),
+      .s2_ce_any_o        (s2_ce_any)
   );
 
   function automatic logic [2:0] op_source(dz_mp_op_e op);
@@ -943,11 +829,6 @@ module dz_pipe_main_decide #(
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  assert property (@(posedge clk_i) disable iff (!rst_ni) s2_valid_i && !init_active_i |-> $onehot0(
-      s2_hit_vec
-  ))
-  else $error("dz_pipe_main_decide: a line hits in two ways");
-
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    data_rd_en_o |-> (data_rd_bank_mask_o & ~data_rd_claim_o) == '0)
   else $error("dz_pipe_main_decide: data read of a bank that was not claimed");

@@ -318,7 +318,7 @@ module dz_pipe_main_commit #(
       s3_dec_q.ev_state
   ) ? DZ_EVICT_WRITE_BACK : DZ_EVICT_EVICT;
   assign ev_alloc_data_o = s3_rd_line;
-  assign ev_alloc_poison_o = s3_dec_q.data_rd ? s3_rd_poison : '0;
+  assign ev_alloc_poison_o = s3_rd_poison;
   assign ev_alloc_keep_o = s3_dec_q.ev_keep;
   assign ev_snp_valid_o = s3_valid_i && s3_dec_q.ev_snp;
   assign ev_snp_idx_o = s3_ev_idx_q;

@@ -677,14 +677,20 @@ module dz_pipe_main_decide #(
           s2_dec.rsp_kind = DZ_SR_RETRY;
         end else if (s2_hit && (s2_op_i.cbo != DZ_ST_CBO_CLEAN)) begin
           // A clean Unique line leaves with an Evict, which stage 3 drops when notifications
-          // are off. A Shared copy is dropped here and its CleanInvalid follows.
+          // are off. The entry holds the line, because a snoop before its AW is answered from
+          // it. A Shared copy is dropped here and its CleanInvalid follows.
           s2_dec.tag_wr     = 1'b1;
           s2_dec.tag_mask   = Ways'(1) << s2_hit_way;
           s2_dec.tag_state  = DZ_STATE_I;
           s2_dec.resv_clear = resv_valid_i && (resv_line_i == s2_op_i.line);
-          s2_dec.ev_alloc   = s2_unique;
-          s2_dec.ev_state   = s2_hit_state;
-          s2_dec.rsp_kind   = s2_unique ? DZ_SR_EVICT : DZ_SR_DONE;
+          if (s2_unique) begin
+            s2_dec.ue_cancel  = 1'b1;
+            s2_dec.ev_alloc   = 1'b1;
+            s2_dec.ev_state   = s2_hit_state;
+            s2_dec.data_rd    = 1'b1;
+            s2_dec.data_banks = '1;
+            s2_dec.rsp_kind   = DZ_SR_EVICT;
+          end
         end
       end
 

@@ -5,6 +5,7 @@ rtl/pipe/dz_pipe_pkg.sv
 rtl/mshr/dz_mshr_pkg.sv
 rtl/evict/dz_evict_pkg.sv
 rtl/inner/dz_inner_pkg.sv
+rtl/pipe/dz_pipe_l2_pkg.sv
 rtl/prim/dz_find_first.sv
 rtl/prim/dz_onehot_to_bin.sv
 rtl/prim/dz_fifo.sv
@@ -27,15 +28,20 @@ rtl/mshr/dz_mshr_fill.sv
 rtl/mshr/dz_mshr_file.sv
 rtl/evict/dz_evict_buffer.sv
 rtl/ace/dz_ace_master.sv
+rtl/ace/dz_ace_bypass.sv
 rtl/snoop/dz_snoop_unit.sv
 rtl/apb/dz_apb_regs.sv
 rtl/inner/dz_inner_dir.sv
 rtl/inner/dz_inner_port.sv
 rtl/inner/dz_inner_release.sv
 rtl/inner/dz_inner_probe.sv
+rtl/inner/dz_inner_uncached.sv
 rtl/pipe/dz_pipe_snoop_resp.sv
 rtl/pipe/dz_pipe_l2_replay.sv
 rtl/pipe/dz_pipe_l2_snoop.sv
+rtl/pipe/dz_pipe_l2_main_arb.sv
+rtl/pipe/dz_pipe_l2_main_decide.sv
+rtl/pipe/dz_pipe_l2_main_commit.sv
 rtl/pipe/dz_pipe_l2_main.sv
 rtl/top/dz_l2_cache.sv
 rtl/top/dz_l2_build.sv

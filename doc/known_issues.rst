@@ -27,14 +27,8 @@ Failing tests
      - the ACE checker stops on a second transaction to a line. Not traced, and not rerun since RACKs were put in R-last order
    * - ``top_b6_rand_c2``, ``top_b6_snoop_matrix``, ``top_b6_long_*``
      - the testbench at build 6 (16 ways, 128-byte lines, 32 MSHRs) still does not compile within the 12-minute build budget. The random fill of the SRAM models is no longer unrolled, which took the generated C++ from 198 MB to 43 MB, but the C++ compile still runs past the budget
-   * - ``feat_ecc_poison``, ``feat_ecc_victim``, ``feat_flush_poison``, ``feat_ecc_scrub``
-     - the ACE checker does not know that a line is poisoned, so it rejects the answers that the snoop table gives for a poisoned dirty line (for example CleanInvalid answered W E and the line kept)
    * - ``feat_ecc_rand_double``
-     - as above, and a SharedDirty line with a double-bit error is answered with WasUnique set, as if it had been held Unique. The specification gives the poisoned row for a dirty line without saying what a line poisoned from SharedDirty answers
-   * - ``feat_regs``
-     - the test still expects CTRL.CACHE_EN, which has been removed from the register map (reset value 0x0000_7A18). Its other checks, the Evict of a flushed clean Unique line among them, passed in our last run
-   * - ``feat_ord_nc_busy``
-     - with the bypass busy with earlier loads of one ordering ID, an NC or device store to another line of that ID raises AW before the older load's AR and R
+     - a line poisoned while SharedDirty answered a CleanInvalid with WasUnique and Error (seed 309, cache 3, line 0x100040), where the specification (Snoops) gives Error alone, because the line is held Shared. A poisoned Shared state now keeps that attribute and the snoop table's unit test (``pipe_snoop_resp``) passes, but this test has not been rerun with the top-level checker that knows poisoned lines
    * - ``l2tb_snoop_idle_b1``
      - a snoop to a line that is dirty in the L2 and in no L1 (after a PutDirty) is answered 9 cycles after AC against 8, for every snoop type. Lines held clean by the L2 alone, or by an L1, are answered within 8
    * - ``l2tb_snoop_busy_b1``
@@ -53,10 +47,10 @@ Cover points not hit
 
 In the last full ``make test``, builds 0, 2, 4 and 7 each hit 49 of the 66 cover points of the top-level testbench (``verification.rst``), summed over each build's tests. The same 17 were missed at every build:
 
-- ``snoop_<type>_on_poisoned`` for the eight snoop types: the ECC feature tests that poison a line stop on the ACE checker before they snoop it (see above), and the random tests inject no errors.
+- ``snoop_MakeInvalid_on_poisoned``: a poisoned line answers MakeInvalid with WasUnique alone, as a line held Unique does, so the CR never singles out the poisoned state. ``feat_ecc_poison`` sends the snoop and checks that the line is discarded. The other seven ``snoop_<type>_on_poisoned`` points are hit by ``feat_ecc_poison`` since the checker and monitor model poisoned lines (a run at build 0 only, not a full ``make test``).
 - ``snoop_vs_read_before_rack``: our interconnect never snoops a line between the first R beat and the RACK of a read of it, as the specification requires of it. The cache's behaviour in that case is not tested.
 - ``snoop_ReadOnce_on_UC``, ``snoop_ReadClean_on_UC``, ``snoop_ReadNotSharedDirty_on_UC``, ``snoop_ReadShared_on_UC``, ``snoop_MakeInvalid_on_UC``, ``snoop_MakeInvalid_on_SC`` and ``snoop_CleanInvalid_on_SC``: these snoops get the same CR from UC as from UD, or from SC as from I, and the monitor never knows that a line is UC rather than UD (a store may have dirtied it) or SC rather than I (clean lines are dropped silently), so a CR never singles out these states. ``top_snoop_matrix`` sets up each state and checks each answer directly.
-- ``snoop_vs_eviction_before_awvalid``: hit at builds 0, 4 and 7 earlier in the session, missed since an eviction entry holds AWVALID until every snoop of its line has had its CR taken. That change is the likely cause, because the monitor then sees the snoop's CR before any AW of the line, but this has not been analysed. The eviction buffer's unit tests snoop entries before AWVALID directly.
+- ``snoop_vs_eviction_before_awvalid``: the point counts a CR that matches only the line as it was before a write of the line whose AW handshake came after the AC. The specification (Snoops) now forbids that order, because a WriteBack, WriteClean or Evict of a line is not issued on AW while a snoop of that line waits for its CR handshake, so a snoop answered from an eviction entry always has its CR at the port before the entry's AW. The point cannot be hit as defined. A definition that the ports can reach (a snoop whose AC comes after the AR that evicted its line and before the line's AW, answered as held) needs the monitor to track which lines fill a set, and is not written. The eviction buffer's unit tests snoop entries before AWVALID directly.
 
 Build 6 does not build, so none of its points is hit.
 
@@ -72,16 +66,17 @@ Not built or not measured
 - L1 eviction: an eviction entry does not raise AWVALID while any snoop to its line is in the snoop queue, dispatched or not, or waits for its CR handshake. Under a stream of snoops to one line this delays the write without a stated bound. No test measures it.
 - L1 wake-ups: the atomics unit, the maintenance engine and the replay queue take an MSHR or eviction completion of the last three cycles as the completion they were told to wait for. When the index was freed and reused within those cycles, the waiter retries once too early and then waits again. The maintenance engine excludes an eviction entry that its own CBO allocated, because there a wrong wake-up answered the CBO before its write.
 - Second review S2 in the L2 top: the probe table's reprobe of a grant made after an early probe is unit-tested, and ``l2tb_s2_grant_after_probe_b1`` sends invalidating snoops 0 to 15 cycles after an L1's request of a line the L2 holds, and counts the grants whose first beat falls between the AC handshake and the CR (6 of 16 in the last run). The inclusion checks then cover the reprobe. The probe table's unit test runs the early-probe mode without the stage-4 answer, which only the L2 tests reach.
-- Second review S3: a fill answered with PassDirty and an error installs the line poisoned (``top_s3_error_fill_dirty``, unit test ``mshr_*``), and ``feat_flush_poison`` flushes and cleans a poisoned line, but it stops on the ACE checker, which does not model poisoned lines (see above).
+- Second review S3: a fill answered with PassDirty and an error installs the line poisoned (``top_m_poisoned_fill_store``, unit test ``mshr_*``), and ``feat_flush_poison`` flushes and cleans a poisoned line. The ACE checker learns that a line is poisoned only from such a fill or from a snoop answer with Error that keeps a dirty line, because poisoning itself is not seen at the ports. A Unique line that may be dirty and answers with Error and keeps its copy stays only possibly dirty in the checker, because a clean line with an uncorrectable word answers the same bits.
 - ECC repairs in the L1 main pipe (the repair and scrub operation, tag repair from the other copy, poisoned ways, cancelled accesses and the error events) have no unit test of their own. They are checked at the top level by the ECC feature tests.
 - A main-pipe access that reads an uncorrectable word is cancelled in stage 3 from the decoded data, and a repair's tag write and corrected-line write are chosen there too. This puts the data-RAM read and SECDED decode in front of the tag write enable, the MSHR command and the eviction allocation, and the main data read still takes its way from the stage-2 tag compare. ``make synth`` has not been run on it. Moving the cancel one stage later needs a fifth main-pipe stage: the same-set interlock must then cover stage 3, stage-4 tag writes must be bypassed to stage 1, and MSHR and eviction-entry allocations must all move to stage 4 so that the MSHR file still takes one command a cycle, which adds a cycle to the MSHR retirement bound and to the snoop answer. Reading all ways of the line in stage 1 instead would take the decode and the compare off those paths without a new stage, at the cost of four times the main-pipe read energy and a bank write-queue lookup of every way. Neither is built.
 - A load whose word is uncorrectable in a line that is not poisoned replays until its repair has run. The repair goes ahead of every main-pipe source except fill installs, but the specification gives no bound for that wait.
 - A posted store dropped on a poisoned way or set is logged as POISON but is not reported to the next fence.
+- A fill answered with PassDirty, IsShared and an error installs the line poisoned Unique, although other caches may hold it Shared. Only a repair keeps the Shared attribute of a line it poisons. The L2 has no poisoned Shared state at all.
 - The top-level monitor accepts, for any snoop whose CR follows an AW of its line, an answer from the line as it was before that write, without checking that the snoop came before AWVALID. With R errors on, stores that a failed fill may have dropped are counted as possibly dropped, which weakens the load checks of those runs. The store-merge-buffer-full and replay-queue-full cover points are read from a held-off store or load channel, which stands in for them.
 - ECC at the top level: errors are injected by a testbench backdoor into the behavioral SRAM models (see the verification notes). The random ECC tests cannot tell which injected flips a hit consumed, so they check that no error is returned as good data and count the reports per set, not per flip.
 - Timing: the RTL as finally merged has not been synthesized. The last whole-L1 ``make synth`` run, on RTL before the drain claim and the ECC repair operation, met 2.5 ns with +148 ps at the slow corner, without wires, and its tightest paths still start at the main tag RAM and end in the bank write queues and the data macro enables (``doc/timing.rst``). The data macro chip enable and address still follow the tag compare, and no path has been timed after placement.
 - Area: the snoop unit keeps one line of CD data per AC slot. With three line buffers, taken at dispatch, it is about 14,000 cells smaller, but ``top_rand_c2`` (seed 102) then fails with an SC that succeeds without its reservation. The cause is not diagnosed.
-- Synthesis: the L2 default build does not synthesize. Yosys stops because the request array of the L2 replay queue (36 by 322 bits) is left to inference instead of sitting behind an SRAM wrapper.
+- Synthesis: the L2 default build has not been synthesized since the request array of the L2 replay queue was cut to the fields that the main pipe reads (tag, opcode and address, 36 by 58 bits at the default build), which keeps it under the 4,096 bits above which an array must sit behind an SRAM wrapper.
 - Layout: ``make pnr`` has not been run to completion for any block. The L1 default is about 263,000 cells, past the 40,000 at which units are laid out one by one. The MSHR file was routed with no router DRC violations, but its post-route timing was not reported. Units that take type parameters need build wrappers before the flow can take them, and the data array (about 61,000 cells) and store-merge buffer (about 43,000) must be split first.
 - CI time: one ``.ci/run`` took 51 minutes on the development machine with a second run beside it, against the aim of about half an hour. It has not been timed alone.
 - Line and branch coverage has not been measured (``make coverage`` was not run). Mutant rows 6, 11, 15, 19, 20 and 27 are held out of CI for want of a test that catches them (``doc/mutants.rst``).

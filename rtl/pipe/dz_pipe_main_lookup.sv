@@ -297,7 +297,7 @@ module dz_pipe_main_lookup #(
     assign s2_keep_way[way] = (s2_states[way] != DZ_STATE_I) && (|keep_match);
     assign s2_cmo_way[way] = cmo_busy_i && (s2_states[way] != DZ_STATE_I) &&
                              ({s2_tags[way], s2_set} == cmo_line_i);
-    assign s2_avail[way] = !s2_rsv_q[way] && (s2_states[way] != DZ_STATE_PD) &&
+    assign s2_avail[way] = !s2_rsv_q[way] && !dz_state_poisoned(s2_states[way]) &&
                            (s2_states[way] != DZ_STATE_PT) && !s2_ue[way] &&
                            !(lock_valid_i && (s2_states[way] != DZ_STATE_I) &&
                              ({s2_tags[way], s2_set} == lock_line_i)) && !s2_cmo_way[way] &&
@@ -354,7 +354,7 @@ module dz_pipe_main_lookup #(
   for (genvar way = 0; way < Ways; way++) begin : gen_poisoned
     assign s2_pt_vec[way] = !s2_ue[way] && (s2_states[way] == DZ_STATE_PT);
     assign s2_poisoned_vec[way] = !s2_ue[way] && !s2_rsv_q[way] &&
-                                  ((s2_states[way] == DZ_STATE_PD) || (s2_states[way] == DZ_STATE_PT));
+                                  (dz_state_poisoned(s2_states[way]) || (s2_states[way] == DZ_STATE_PT));
   end
 
   assign s2_poisoned_set = (s2_pt_vec != '0) || (s2_poisoned_vec == '1);

@@ -584,7 +584,9 @@ module dz_pipe_main_decide #(
           s2_dec.mshr_op  = (mshr_ent_op_i[s2_mshr_idx_q] == DZ_MSHR_READ_SHARED) ?
                             DZ_MSHR_CMD_SET_UPGRADE : DZ_MSHR_CMD_MERGE_STORE;
         end else if (((s2_locked || s2_rq_hit_q) && (s2_op_i.op == DZ_MP_DRAIN)) ||
-                     s2_clean_pend) begin
+                     (s2_rq_hit_q && (s2_op_i.op == DZ_MP_AMO_RD)) || s2_clean_pend) begin
+          // The core port takes no load while an atomic runs, so a load of the line in the
+          // replay queue is older, and the atomic must not write before it has read
           s2_dec.rsp_kind = DZ_SR_RETRY;
         end else if (s2_hit && s2_ev_hit_q) begin
           // A WriteClean of this line is in flight: writes wait for its B

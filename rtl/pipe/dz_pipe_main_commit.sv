@@ -85,6 +85,7 @@ module dz_pipe_main_commit #(
     output logic [WayBits-1:0] mshr_cmd_way_o,
     output dz_mshr_pkg::dz_mshr_op_e mshr_cmd_req_op_o,
     output logic mshr_cmd_store_o,
+    output logic mshr_cmd_prefetch_o,
     output logic mshr_done_valid_o,
     output logic [MshrBits-1:0] mshr_done_idx_o,
     output logic mshr_done_err_o,
@@ -302,7 +303,8 @@ module dz_pipe_main_commit #(
   assign mshr_cmd_line_o = s3_op_i.line;
   assign mshr_cmd_way_o = s3_dec_q.mshr_way;
   assign mshr_cmd_req_op_o = s3_dec_q.mshr_req;
-  assign mshr_cmd_store_o = (s3_op_i.op != DZ_MP_LOAD);
+  assign mshr_cmd_store_o = (s3_op_i.op != DZ_MP_LOAD) && (s3_op_i.op != DZ_MP_PREFETCH);
+  assign mshr_cmd_prefetch_o = (s3_op_i.op == DZ_MP_PREFETCH);
   assign mshr_done_valid_o = s3_valid_i && s3_dec_q.mshr_done;
   assign mshr_done_idx_o = s3_dec_q.mshr_idx;
   assign mshr_done_err_o = s3_op_i.inst_err;
@@ -385,8 +387,17 @@ module dz_pipe_main_commit #(
 
   assign mt_rsp_valid_o = s3_valid_i && ((s3_op_i.op == DZ_MP_INIT) || (s3_op_i.op == DZ_MP_CBO) ||
                                          (s3_op_i.op == DZ_MP_FLUSH));
-  // A flush that wrote a line back tells the engine which entry to wait for
-  assign mt_rsp_kind_o = ((s3_op_i.op == DZ_MP_FLUSH) && s3_ev_alloc_o) ? DZ_SR_EVICT : s3_kind;
+  // A flush that wrote a line back tells the engine which entry to wait for. A clean line
+  // dropped with Evict notifications off has no entry to wait for.
+  always_comb begin
+    if ((s3_op_i.op == DZ_MP_FLUSH) && s3_ev_alloc_o) begin
+      mt_rsp_kind_o = DZ_SR_EVICT;
+    end else if ((s3_kind == DZ_SR_EVICT) && s3_ev_alloc_o && !ev_alloc_valid_o) begin
+      mt_rsp_kind_o = DZ_SR_DONE;
+    end else begin
+      mt_rsp_kind_o = s3_kind;
+    end
+  end
   assign mt_rsp_wait_o = s3_dec_q.ev_alloc ? WaitBits'(ev_alloc_idx_i) : s3_wait;
   assign mt_rsp_bcast_o = s3_dec_q.bcast;
 
@@ -448,6 +459,17 @@ module dz_pipe_main_commit #(
       data_wr_space_i, 3
   ))
   else $error("dz_pipe_main_commit: data write issued without queue space");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   mshr_cmd_valid_o && mshr_cmd_prefetch_o |->
+                   (mshr_cmd_op_o == DZ_MSHR_CMD_ALLOC) && (mshr_cmd_req_op_o == DZ_MSHR_READ_SHARED))
+  else $error("dz_pipe_main_commit: prefetch with a command other than a ReadShared allocation");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   s3_valid_i && (s3_op_i.op == DZ_MP_PREFETCH) |->
+                   !s3_dec_q.tag_wr && !s3_dec_q.data_wr && !s3_dec_q.ev_snp && !s3_dec_q.resv_clear ||
+                   s3_dec_q.mshr_cmd)
+  else $error("dz_pipe_main_commit: dropped prefetch with a side effect");
 `endif
 
 endmodule

@@ -260,7 +260,7 @@ L2 default build
 
 ``make synth SYNTH_TOP=dz_l2_build SYNTH_BUILD=1`` on the RTL of a58ef89 stopped in Yosys before any cell was mapped, because the request array of the L2 replay queue (``acq_q`` in ``dz_pipe_l2_replay``, 36 rows of 322 bits) was left to inference. From 17acfbe the queue keeps only the tag, opcode and address of each acquire (36 by 58 bits), which the main pipe reads, and every inferred array of the L2 is under 4,096 bits.
 
-``make synth SYNTH_TOP=dz_l2_build SYNTH_BUILD=1`` on the RTL of 9a83027 maps the L2 default to 345,939 cells, of which 39,344 are flip-flops and 272 are macros (128 ``fakeram7_2048x39`` for the data banks and 144 ``fakeregfile_128x64`` for the tags and PLRU). Its timing run had not finished when these notes were written, so the L2 default has no setup or hold figure yet.
+``make synth SYNTH_TOP=dz_l2_build SYNTH_BUILD=1`` on the RTL of 9a83027 maps the L2 default to 345,939 cells, of which 39,344 are flip-flops and 272 are macros (128 ``fakeram7_2048x39`` for the data banks and 144 ``fakeregfile_128x64`` for the tags and PLRU). Cell area is 513,349 µm², of which the macros take 468,921 µm². Before placement it fails 2.5 ns at WC with a worst setup slack of -2,810.9 ps and 5,767 failing endpoints in 4 groups, and hold is +30.8 ps at BC.
 
 .. list-table::
    :header-rows: 1
@@ -321,6 +321,32 @@ L2 default build
      - ``dz_apb_regs``, ``dz_tag_plru``, ``dz_l2_cache``
      - 1,931
      - 180
+
+.. list-table::
+   :header-rows: 1
+
+   * - Start
+     - End
+     - Slack (ps)
+     - Endpoints
+   * - ``u_cache.init_done``
+     - tag and PLRU macro write data (``fakeregfile_128x64/wdata_in``)
+     - -2,810.9
+     - 896
+   * - ``u_cache.init_done``
+     - tag and PLRU macro write address (``waddr_in``)
+     - -1,908.9
+     - 768
+   * - ``u_mshr/ent_valid_o``
+     - snoop CD line buffers (``u_snoop/line_data_q``)
+     - -72.8
+     - 4,096
+   * - ``u_mshr/ent_valid_o``
+     - snoop line-buffer free flags (``line_free_q``)
+     - -59.7
+     - 7
+
+The first two groups are one register, the end of the reset sweep, driving the write data and address of 144 macros through a handful of cells with no buffering, because synthesis does not buffer high fanout. They are expected to close when placement buffers the net, which has not been run. The other two are logic: an MSHR valid bit goes through the MSHR install arbiter, the main pipe's arbitration and stage-3 commit and its snoop answer into the snoop unit's line buffers, about 55 cells in one cycle. That path has to be cut in the RTL.
 
 Layout
 ======

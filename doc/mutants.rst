@@ -184,12 +184,12 @@ Rows not yet in CI
 
 Row 10, in the ``pipe`` replay queue, survived ``tb_pipe_replay``, which does not check the error flag of a load woken by a failed fill. The top-level test ``feat_replay_err`` makes several loads wait on one fill that fails and checks that each gets ``DZ_ERR_BUS``. Run by hand with ``--ids 10``, it killed the row (14 errors), so row 10 is in CI with that test.
 
-Rows 6, 15, 20 and 27 are in ``dz_pipe_main_decide`` and ``dz_amo_unit``, which no unit test instantiates. They were first run by hand with ``--ids`` against ``feat_flush``, where rows 6 and 15 survived and the runs of rows 20 and 27 did not finish. Each was then applied by hand, the way ``scripts/run_mutants.py`` applies it (a copy of ``rtl/`` with the one line changed, the old text found at its nearest exact match), to a build-2 testbench, and the build-2 tests of ``tests.list`` were run on it, with the directed and feature tests selected by plusarg where they pass at build 2 unchanged:
+Rows 6, 15, 20 and 27 are in ``dz_pipe_main_decide`` and ``dz_amo_unit``, which no unit test instantiates. They were first run by hand with ``--ids`` against ``feat_flush``, where rows 6 and 15 survived and the runs of rows 20 and 27 did not finish. Each was then applied by hand, the way ``scripts/run_mutants.py`` applies it (a copy of ``rtl/`` with the one line changed, the old text found at its nearest exact match), to a build-2 testbench, and the build-2 tests of ``tests.list`` were run on it (on the RTL of main before the main-pipe lookup was split out of ``dz_pipe_main_decide``), with the directed and feature tests selected by plusarg where they pass at build 2 unchanged:
 
-- Row 20 (line now at 751) is killed by ``top_b2_rand_c2``, which stops on the tag array's assertion against a write with an empty way mask. It is in CI with that test.
+- Row 20 is killed by ``top_b2_rand_c2``, which stops on the tag array's assertion against a write with an empty way mask. It is in CI with that test.
 - Row 15 is killed by ``top_b2_rand_atomics_c2``, which stops on the testbench's cycle watchdog (no progress for 20,000 cycles). It is in CI with that test.
-- Row 27 (line now at 620) survived ``top_b2_st_miss``, ``top_b2_snoop_matrix``, ``top_b2_rand_c2``, ``top_b2_rand_atomics_c2``, ``top_b2_long_busy``, ``top_b2_long_reset``, ``top_s4_lost_wakeup``, ``top_b2_m_late_free_wake`` and ten directed and feature tests. ``feat_flush_rand`` stops on the same tag array assertion with the fault, but at build 2 it also fails unchanged (the one-transaction-per-line assertion of the ACE master), and ``feat_flush`` does not run at build 2, so neither can catch it there. A build-0 run of ``feat_flush`` with the fault was not made. The row stays out of CI.
-- Row 6 (line now at 431) survived the same build-2 tests and the random ``phantom``, ``busy`` and ``stores`` mixes. The row stays out of CI. Which operation the line serves was not looked up, because the tests are written from the specification alone.
+- Row 27 survived ``top_b2_st_miss``, ``top_b2_snoop_matrix``, ``top_b2_rand_c2``, ``top_b2_rand_atomics_c2``, ``top_b2_long_busy``, ``top_b2_long_reset``, ``top_s4_lost_wakeup``, ``top_b2_m_late_free_wake`` and ten directed and feature tests. ``feat_flush_rand`` stops on the same tag array assertion with the fault, but at build 2 it also fails unchanged (the one-transaction-per-line assertion of the ACE master), and ``feat_flush`` does not run at build 2, so neither can catch it there. A build-0 run of ``feat_flush`` with the fault was not made. The row stays out of CI.
+- Row 6 survived the same build-2 tests and the random ``phantom``, ``busy`` and ``stores`` mixes. The row stays out of CI. Which operation the line serves was not looked up, because the tests are written from the specification alone.
 
 Row 17, in the flush walk of ``dz_maint_engine``, is in CI with ``maint_flush_b0``, whose unit test checks that a flush visits every set and way once, in order, and ends only after its writebacks. Rows 11 and 19, in ``dz_pipe_l2_main_decide``, wait for tests at the L2 top level. Each top-level row costs one testbench build in ``make mutants``.
 

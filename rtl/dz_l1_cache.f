@@ -35,6 +35,7 @@ rtl/pipe/dz_pipe_load.sv
 rtl/pipe/dz_pipe_replay.sv
 rtl/pipe/dz_pipe_snoop_resp.sv
 rtl/pipe/dz_pipe_main_arb.sv
+rtl/pipe/dz_pipe_main_lookup.sv
 rtl/pipe/dz_pipe_main_decide.sv
 rtl/pipe/dz_pipe_main_commit.sv
 rtl/pipe/dz_pipe_main.sv
@@ -42,5 +43,6 @@ rtl/smb/dz_smb_buffer.sv
 rtl/amo/dz_amo_alu.sv
 rtl/amo/dz_amo_unit.sv
 rtl/maint/dz_maint_engine.sv
+rtl/pf/dz_pf_stride.sv
 rtl/top/dz_l1_cache.sv
 rtl/top/dz_l1_build.sv

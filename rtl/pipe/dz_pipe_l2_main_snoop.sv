@@ -27,6 +27,7 @@ module dz_pipe_l2_main_snoop #(
     input logic prb_ready_i,
     input logic ev_hit_i,
     input logic ev_committed_i,
+    input logic ev_keep_i,  // the entry is a WriteClean whose line stays here
     input dz_pkg::dz_state_e ev_state_i,
     input logic rack_hit_i,
     input logic mshr_hit_i,
@@ -99,6 +100,28 @@ module dz_pipe_l2_main_snoop #(
       .state_o()
   );
 
+  // A line whose WriteClean has not raised AWVALID is answered as the dirty line it was, from
+  // the array copy, which is never older than the entry. The entry keeps the dirtiness when the
+  // snoop neither invalidates nor passes dirty data; otherwise it is cancelled.
+  logic       keep_hit;
+  logic       keep_stays;
+  logic [4:0] cr_use;
+  dz_state_e  state_use;
+
+  assign keep_hit   = ev_hit_i && ev_keep_i && !ev_committed_i;
+  assign keep_stays = !snp_cr_dirty[CrPassDirty] && (snp_state_dirty != DZ_STATE_I);
+  assign cr_use     = keep_hit ? snp_cr_dirty : snp_cr;
+
+  always_comb begin
+    state_use = snp_state;
+    if (keep_hit) begin
+      state_use = snp_state_dirty;
+      if (keep_stays && !dz_state_dirty(hit_state_i)) begin
+        state_use = dz_state_unique(snp_state_dirty) ? DZ_STATE_UC : DZ_STATE_SC;
+      end
+    end
+  end
+
   assign snp_state_o       = snp_state;
   assign snp_state_dirty_o = snp_state_dirty;
 
@@ -118,7 +141,7 @@ module dz_pipe_l2_main_snoop #(
       dec.snp_park     = 1'b1;
       dec.snp_park_idx = prb_other_idx_i;
       dec.snp_close    = 1'b0;
-    end else if (ev_hit_i) begin
+    end else if (ev_hit_i && !keep_hit) begin
       if (ev_committed_i) begin
         dec.retry     = 1'b1;
         dec.snp_close = 1'b0;
@@ -146,21 +169,26 @@ module dz_pipe_l2_main_snoop #(
     end else if (hit_i) begin
       dec.err_valid = (hit_state_i == DZ_STATE_PD);
       dec.err_class = DZ_EC_POISON;
-      dec.tag_wr    = (snp_state != hit_state_i) || (dir_probe_i != '0);
+      dec.snp_cr    = cr_use;
+      dec.tag_wr    = (state_use != hit_state_i) || (dir_probe_i != '0);
       dec.tag_way   = hit_way_i;
-      dec.tag_state = snp_state;
-      dec.tag_dir   = (snp_state == DZ_STATE_I) ? '0 : hit_dir_i;
-      dec.data_rd   = snp_cr[CrDataTransfer];
+      dec.tag_state = state_use;
+      dec.tag_dir   = (state_use == DZ_STATE_I) ? '0 : hit_dir_i;
+      dec.data_rd   = cr_use[CrDataTransfer];
+      if (keep_hit && !keep_stays) begin
+        dec.ev_snp     = 1'b1;
+        dec.ev_snp_cmd = DZ_EVICT_SNP_CANCEL;
+      end
       if ((dir_probe_i != '0) || prb_own_i) begin
         // The state changes now and the answer waits for the L1s, whose dirty data, if
         // any, is newer than the line read here. The early probe job may hold such data
         // even when the directory lists no L1 any more, because an acquire's probe took
         // the line from the L1 after the early answer. A snoop without an early probe job
         // opens one now.
-        dec.tag_dir       = (snp_state == DZ_STATE_I) ? '0 : dir_next_i;
+        dec.tag_dir       = (state_use == DZ_STATE_I) ? '0 : dir_next_i;
         dec.snp_wait      = 1'b1;
         dec.snp_close     = 1'b0;
-        dec.snp_merge     = snp_state != DZ_STATE_I;
+        dec.snp_merge     = state_use != DZ_STATE_I;
         dec.snp_cr_dirty  = snp_cr_dirty;
         dec.snp_cr_poison = snp_cr_poison;
         // A CleanInvalid keeps a line whose L1 data comes back poisoned, so its state is
@@ -177,7 +205,7 @@ module dz_pipe_l2_main_snoop #(
         dec.prb_snoop = 1'b1;
       end
       // An invalidated Shared copy under a pending upgrade must be fetched again
-      if (mshr_hit_i && (snp_state == DZ_STATE_I)) begin
+      if (mshr_hit_i && (state_use == DZ_STATE_I)) begin
         dec.mshr_cmd = 1'b1;
         dec.mshr_op  = DZ_MSHR_CMD_MARK_LOST;
         dec.mshr_idx = mshr_idx_i;

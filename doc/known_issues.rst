@@ -32,17 +32,11 @@ Failing tests
    * - ``l2tb_snoop_idle_b1``
      - a snoop to a line that is dirty in the L2 and in no L1 (after a PutDirty) is answered 9 cycles after AC against 8, for every snoop type. Lines held clean by the L2 alone, or by an L1, are answered within 8. The PutDirty that sets the case up is still in main-pipe stage 1 or 2 at the AC handshake, and the snoop's early probes are held back from any line with an operation in those stages, so they leave a cycle later from the probe table. Letting early probes pass a Put gave 8 cycles in this test, but random runs at build 5 (seeds 502 and 503) then stopped on a second ACE transaction to one line, so that change was taken back
    * - ``l2tb_snoop_busy_b1``
-<<<<<<< HEAD
      - under saturating inner-port traffic the worst CR comes 42 cycles after AC against 32 (59 in an earlier run), with the L1s answering probes within 3 cycles when no Put is queued ahead of the answer. Traced at seed 13, the worst case is a ReadShared of a line that one L1 holds Unique: its early probe job is not opened, it meets another probe job of the line in stage 2 and is parked, its retry reaches stage 2 again 13 cycles later, its probe to the L1 leaves 8 cycles after that decision (not separated: an unacknowledged grant of the line to that L1 or a busy probe channel), and the CR follows the L1's data by 9 cycles because the data must first be merged into the line by a main-pipe operation, which may enter only when stages 1 to 3 hold no other data write
    * - ``l2tb_rand_full_b1_s105``, ``l2tb_rand_full_b5_s505``
      - with CBOs and NC accesses in the mix, a load of an L1 returns the zeros of a Zero of the same L1 that is younger than the load (the signature of the L1 top's CBO_ZERO failures above), and at the end a byte written by two Zeros holds the older one. With other seeds (106 at build 1) an Upgrade is acknowledged without data to an L1 that no longer holds the line. Not yet traced. Seed 105 at build 1 also stops on the ACE master's assertion of one transaction per line: a CBO Clean is acknowledged when its CleanShared's R arrives, and the line, no longer held back as the CBO's, is chosen as a victim whose AW goes out before the RACK of that CleanShared, which waits in the RACK queue behind earlier reads
-=======
-     - under saturating inner-port traffic the worst CR comes 42 cycles after AC against 32 (59 in an earlier run), with the L1s answering probes within 3 cycles when no Put is queued ahead of the answer
-   * - ``l2tb_cbo_b1``, ``l2tb_rand_full_b1_s105``, ``l2tb_rand_full_b5_s505``
-     - CBO requests on the inner port are answered with ``DZ_ERR_BUS`` (not built)
    * - ``l2tb_flush_keep_b1``
      - a whole-cache flush with INVALIDATE 0 must keep the lines it cleans, as the FLUSH register gives, so a later Get of a line the L2 held is a hit. The test passed in its last run, but it neither prints nor asserts how many lines its kept-line check found, so the pass may not have tested anything. It stays on the list until the check is shown to have run
->>>>>>> main
    * - ``l2tb_ecc_double_b1``
      - all eight double-bit errors are reported (UE_DATA at the word's address, source 7), clean lines are fetched again and dirty ones stay poisoned. The test fails only on a CBO Clean of a poisoned line, which is answered ``DZ_ERR_BUS`` because inner-port CBOs are not built
    * - ``l2tb_ecc_double_rand_b1``
@@ -63,11 +57,7 @@ Build 6 does not build, so none of its points is hit.
 Not built or not measured
 =========================
 
-<<<<<<< HEAD
-- L2: inner-port CBOs are tested from the ports by ``l2tb_cbo_b1`` (one CBO at a time, each line state set up first) and the random mix, which fails as listed above, and ``dz_inner_cbo`` by the unit tests ``inner_cbo_*``. No test snoops a line between its WriteClean and the WriteClean's AWVALID, sends two CBOs at once, or returns an error to a CBO's write or broadcast, so those outcomes are checked only by reading. Another CBO waits for the open one by retrying in the acquire queue, not by a wake-up, and acquires of the CBO's line retry the same way. NC and device acquires are tested from the ports by ``l2tb_uncached_b1`` (loads, stores and LR/SC pairs of up to 8 bytes, several in flight per L1, with the order of reads and writes of one ID checked on ACE) and the random mix. No test sends an access wider than the ACE bus or an R or B error to them, and ``dz_inner_uncached`` has no unit test of its own. The stride prefetcher and its APB controls are not connected in the L2. Snoops that wait for the B of an eviction entry, and acquires that wait for a Put still in flight, are retried rather than woken. The snoop CR latency of 8 cycles is measured only at the default build, with L1 answers whose last transfer comes 2 cycles after the probe (``l2_smoke_b1``). At build 5 a four-beat answer with data takes longer than the assumed 3 cycles, and CR comes 9 cycles after AC.
-=======
-- L2: CBOs on the inner port are answered with ``DZ_ERR_BUS`` and have no effect. NC and device acquires are tested from the ports by ``l2tb_uncached_b1`` (loads, stores and LR/SC pairs of up to 8 bytes, several in flight per L1, with the order of reads and writes of one ID checked on ACE) and the random mix. No test sends an access wider than the ACE bus or an R or B error to them, and ``dz_inner_uncached`` has no unit test of its own. The stride prefetcher is not connected in the L2, so PF_CTRL and CTRL.PF_EN are left out of the L2 register map. Snoops that wait for the B of an eviction entry, and acquires that wait for a Put still in flight, are retried rather than woken. The snoop CR latency of 8 cycles is measured only at the default build, with L1 answers whose last transfer comes 2 cycles after the probe (``l2_smoke_b1``). At build 5 a four-beat answer with data takes longer than the assumed 3 cycles, and CR comes 9 cycles after AC.
->>>>>>> main
+- L2: inner-port CBOs are tested from the ports by ``l2tb_cbo_b1`` (one CBO at a time, each line state set up first) and the random mix, which fails as listed above, and ``dz_inner_cbo`` by the unit tests ``inner_cbo_*``. No test snoops a line between its WriteClean and the WriteClean's AWVALID, sends two CBOs at once, or returns an error to a CBO's write or broadcast, so those outcomes are checked only by reading. Another CBO waits for the open one by retrying in the acquire queue, not by a wake-up, and acquires of the CBO's line retry the same way. NC and device acquires are tested from the ports by ``l2tb_uncached_b1`` (loads, stores and LR/SC pairs of up to 8 bytes, several in flight per L1, with the order of reads and writes of one ID checked on ACE) and the random mix. No test sends an access wider than the ACE bus or an R or B error to them, and ``dz_inner_uncached`` has no unit test of its own. The stride prefetcher is not connected in the L2, so PF_CTRL and CTRL.PF_EN are left out of the L2 register map. Snoops that wait for the B of an eviction entry, and acquires that wait for a Put still in flight, are retried rather than woken. The snoop CR latency of 8 cycles is measured only at the default build, with L1 answers whose last transfer comes 2 cycles after the probe (``l2_smoke_b1``). At build 5 a four-beat answer with data takes longer than the assumed 3 cycles, and CR comes 9 cycles after AC.
 - L2 snoops: poisoned probe answers and an uncorrectable word in the L2's copy are tested by ``l2tb_s6_poison_b1``. No test fills the probe table so that a snoop waits for room. A snoop that meets an acquire's or a victim's probe job of its line waits for it, which the random snoop tests reach, but no test counts how often.
 - L2 reliability: the repair, the scrubber and the whole-cache flush are tested by ``l2_ecc_flush_*`` only, with single-bit flips in busy sets, one double-bit flip of an idle tag entry and both flush modes. No test makes an L2 data word uncorrectable, so the poisoning of a dirty line, the invalidation of a clean one, the probe of its L1 copies before that, and the wait of a flush for a repair are checked only by reading. ``CTRL.ECC_CORR_EN`` clear is not tested in the L2.
 - L2 victims: an acquire's victim is read in stage 3, after its tag has been written Invalid and its way given to the fill, so a victim read that finds an uncorrectable word cannot be undone. The eviction buffer then gets poisoned words for a write, which its assertion rejects, and in a build without assertions the words would be written with their byte strobes off (memory keeps its older data for them). The scrubber narrows the window, but only a victim read in stage 1 or a cancellable allocation would close it.

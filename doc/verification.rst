@@ -174,7 +174,7 @@ Every L1 build runs the ``top_*long_*`` tests, each of 20,000 core operations ac
 - Every ACE channel has random backpressure (AR, AW, W, CR and CD ready 40% to 100% of cycles, gaps in R, B and AC), and the cores leave random gaps between requests.
 - The flavors weight the mix: ``mix`` (loads, stores, atomics, LR/SC, CBOs, fences, NC and device accesses with exclusives), ``atomics``, ``cbo``, ``nc``, ``phantom`` (snoops of every read type, CleanShared and CleanInvalid from a master that is not modelled), ``busy`` (no gaps, slow interconnect), ``errors`` (R and B errors at 1 to 5 per thousand) and ``reset`` (four resets in mid-traffic, each followed by requests waiting for the first cycle after the sweep).
 
-The plusarg ``+pf_en`` sets CTRL.PF_EN in every cache before the traffic of a ``random`` or ``long`` test, so the same mixes run with the prefetcher on.
+The plusarg ``+pf_en`` sets CTRL.PF_EN in every cache before the traffic of a ``random`` or ``long`` test, so the same mixes run with the prefetcher on (``top_b2_long_pf``).
 
 With R errors on, a store whose line fill failed may be dropped. The model then treats every store and CBO_ZERO of that core and line that is younger than its last answered fence as possibly dropped: a load may return the value before it, and the final image may lack it.
 

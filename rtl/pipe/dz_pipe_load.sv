@@ -10,6 +10,7 @@ module dz_pipe_load #(
     localparam int unsigned CoreTag = Cfg.core_tag_bits,
     localparam int unsigned WordBits = Cfg.core_data_bits,
     localparam int unsigned WordBytes = WordBits / 8,
+    localparam int unsigned WordOffsetBits = $clog2(WordBytes),
     localparam int unsigned EccWords = WordBits / 64,
     localparam int unsigned BankBits = dz_pkg::dz_bank_bits(Cfg),
     localparam int unsigned MshrBits = dz_pkg::dz_mshr_bits(Cfg),
@@ -54,6 +55,8 @@ module dz_pipe_load #(
     output logic [LineAddr-1:0] mshr_lk_line_o,
     input logic mshr_lk_hit_i,
     input logic [MshrBits-1:0] mshr_lk_idx_i,
+    output logic [PaBits-WordOffsetBits-1:0] rq_lk_word_o,
+    input logic rq_lk_hit_i,  // a waiting load of the same core word
     // Stage 2 array outputs
     input logic [Ways-1:0][TagBits-1:0] tag_rd_tag_i,
     input dz_pkg::dz_state_e [Ways-1:0] tag_rd_state_i,
@@ -103,7 +106,6 @@ module dz_pipe_load #(
   import dz_pipe_pkg::*;
 
   localparam int unsigned OffsetBits = dz_offset_bits(Cfg);
-  localparam int unsigned WordOffsetBits = $clog2(WordBytes);
 
   typedef struct packed {
     logic                 replay;
@@ -188,6 +190,11 @@ module dz_pipe_load #(
   assign smb_lk_line_o  = s1_line;
   assign smb_lk_bank_o  = s1_bank;
   assign mshr_lk_line_o = s1_line;
+  assign rq_lk_word_o   = s1_load_q.addr[PaBits-1:WordOffsetBits];
+
+  // A new load of a core word that an older load still waits for is not answered before it, so
+  // the older load never returns a newer value than the younger one did
+  logic s1_follows_waiting;
 
   // STAGE 2
   logic                  s2_valid_q;
@@ -197,6 +204,7 @@ module dz_pipe_load #(
   /* verilator lint_on UNUSEDSIGNAL */
   logic                  s2_gnt_q;
   logic                  s2_zero_q;
+  logic                  s2_order_q;
   logic  [WordBytes-1:0] s2_fwd_mask_q;
   logic  [ WordBits-1:0] s2_fwd_data_q;
   logic                  s2_mshr_hit_q;
@@ -208,6 +216,7 @@ module dz_pipe_load #(
       s2_load_q     <= '0;
       s2_gnt_q      <= 1'b0;
       s2_zero_q     <= 1'b0;
+      s2_order_q    <= 1'b0;
       s2_fwd_mask_q <= '0;
       s2_fwd_data_q <= '0;
       s2_mshr_hit_q <= 1'b0;
@@ -221,6 +230,7 @@ module dz_pipe_load #(
         s2_zero_q     <= s1_load_q.zero &&
                          ((zero_valid_i[0] && (zero_line_i[0] == s1_line)) ||
                           (zero_valid_i[1] && (zero_line_i[1] == s1_line)));
+        s2_order_q    <= !s1_load_q.replay && (rq_lk_hit_i || s1_follows_waiting);
         // A replayed load keeps the store bytes of its first lookup, so it never sees a younger
         // store; younger stores to its line are not drained while it waits
         s2_fwd_mask_q <= s1_load_q.replay ? s1_load_q.fwd_mask : smb_lk_mask_i;
@@ -338,7 +348,7 @@ module dz_pipe_load #(
   );
 
   assign repair_valid_o = s2_valid_q && !s2_load_q.bus_err && s2_gnt_q && !s2_zero_q &&
-                          (s2_tag_err_any || (s2_hit && (s2_poison || s2_way_ce)));
+                          !s2_order_q && (s2_tag_err_any || (s2_hit && (s2_poison || s2_way_ce)));
   assign repair_set_o   = s2_load_q.addr[OffsetBits+:SetBits];
   assign repair_way_o   = s2_tag_err_any ? s2_tag_err_way : s2_hit_way;
 
@@ -357,7 +367,7 @@ module dz_pipe_load #(
       // A lost bank replays through the load pipe
       if (s2_load_q.bus_err) begin
         s2_answer = 1'b1;
-      end else if (!s2_gnt_q || s2_zero_q) begin
+      end else if (!s2_gnt_q || s2_zero_q || s2_order_q) begin
         s2_answer = 1'b0;
       end else if (s2_hit) begin
         s2_answer     = !s2_data_ue;
@@ -394,6 +404,10 @@ module dz_pipe_load #(
     rq_upd_wait_idx_o   = rq_alloc_wait_idx_o;
     rq_upd_main_o       = s2_to_main;
   end
+
+  assign s1_follows_waiting = s2_valid_q && !s2_answer &&
+                              (s2_load_q.addr[PaBits-1:WordOffsetBits] ==
+                               s1_load_q.addr[PaBits-1:WordOffsetBits]);
 
   assign touch_valid_o = s2_answer && s2_hit && !s2_load_q.bus_err;
   assign touch_set_o   = s2_load_q.addr[OffsetBits+:SetBits];

@@ -11,6 +11,7 @@ module dz_pipe_replay #(
     localparam int unsigned LineAddr = dz_pkg::dz_line_addr_bits(Cfg),
     localparam int unsigned WordBits = Cfg.core_data_bits,
     localparam int unsigned WordBytes = WordBits / 8,
+    localparam int unsigned WordAddr = PaBits - $clog2(WordBytes),
     localparam int unsigned CountBits = $clog2(Entries + 1)
 ) (
     input  logic                 clk_i,
@@ -26,6 +27,7 @@ module dz_pipe_replay #(
     input  logic [WordBytes-1:0] alloc_fwd_mask_i,     // store bytes seen at the first lookup
     input  logic [ WordBits-1:0] alloc_fwd_data_i,
     input  logic                 alloc_zero_i,         // younger than a pending CBO_ZERO
+    input  logic                 zero_pending_i,       // a CBO_ZERO is taken and not answered
     // Result of a replayed load in load pipe stage 2
     input  logic                 lp_upd_valid_i,
     input  logic [  IdxBits-1:0] lp_upd_idx_i,
@@ -69,6 +71,9 @@ module dz_pipe_replay #(
     // Waiting loads of one line, for stores that must not pass them
     input  logic [ LineAddr-1:0] lk_line_i,
     output logic                 lk_hit_o,
+    // Waiting loads of one core word, for new loads that must not pass them
+    input  logic [ WordAddr-1:0] lp_lk_word_i,
+    output logic                 lp_lk_hit_o,
     // Status
     output logic [CountBits-1:0] free_count_o,
     output logic                 empty_o
@@ -104,6 +109,9 @@ module dz_pipe_replay #(
   logic [Entries-1:0][WordBytes-1:0] fwd_mask_q;
   logic [Entries-1:0][WordBits-1:0] fwd_data_q;
   logic [Entries-1:0] zero_q;
+  logic [Entries-1:0][Entries-1:0] older_q;  // loads of the same core word that came first
+  logic [Entries-1:0] older_wait;
+  logic [Entries-1:0] alloc_older;
 
   logic [MshrCount-1:0] mshr_recent_q[HistoryDepth];
   logic [EvictCount-1:0] evict_recent_q[HistoryDepth];
@@ -205,9 +213,17 @@ module dz_pipe_replay #(
   logic               lp_hold_q;
   logic               mp_hold_q;
 
+  // Loads of one core word issue in the order they arrived, so a later one never returns an older
+  // value than an earlier one
   for (genvar entry = 0; entry < Entries; entry++) begin : gen_ready
-    assign lp_ready_vec[entry] = valid_q[entry] && (cond_q[entry] == CondReady) && !main_q[entry];
-    assign mp_ready_vec[entry] = valid_q[entry] && (cond_q[entry] == CondReady) && main_q[entry];
+    assign alloc_older[entry] = valid_q[entry] &&
+                                (addr_q[entry][PaBits-1:PaBits-WordAddr] ==
+                                 alloc_addr_i[PaBits-1:PaBits-WordAddr]);
+    assign older_wait[entry] = (older_q[entry] & valid_q) != '0;
+    assign lp_ready_vec[entry] = valid_q[entry] && (cond_q[entry] == CondReady) &&
+                                 !main_q[entry] && !older_wait[entry];
+    assign mp_ready_vec[entry] = valid_q[entry] && (cond_q[entry] == CondReady) &&
+                                 main_q[entry] && !older_wait[entry];
   end
 
   dz_rr_arb #(
@@ -261,6 +277,14 @@ module dz_pipe_replay #(
                   (addr_q[entry][PaBits-1:dz_offset_bits(Cfg)] == lk_line_i);
     end
   end
+
+  always_comb begin
+    lp_lk_hit_o = 1'b0;
+    for (int unsigned entry = 0; entry < Entries; entry++) begin
+      lp_lk_hit_o |= valid_q[entry] && (addr_q[entry][PaBits-1:PaBits-WordAddr] == lp_lk_word_i);
+    end
+  end
+
   assign mp_issue_tag_o  = tag_q[mp_issue_idx_o];
   assign mp_issue_line_o = addr_q[mp_issue_idx_o][PaBits-1:dz_offset_bits(Cfg)];
   assign mp_issue_size_o = size_q[mp_issue_idx_o];
@@ -310,6 +334,7 @@ module dz_pipe_replay #(
       fwd_mask_q <= '0;
       fwd_data_q <= '0;
       zero_q     <= '0;
+      older_q    <= '0;
     end else begin
       for (int unsigned entry = 0; entry < Entries; entry++) begin
         // Events on sleeping entries
@@ -364,6 +389,15 @@ module dz_pipe_replay #(
           main_q[entry]     <= mp_upd_main_i;
         end
 
+        // A freed entry is dropped from every mask before its slot can be taken again
+        older_q[entry] <= older_q[entry] & valid_q;
+
+        // Loads held for a CBO_ZERO that has been performed are older than any later one, which
+        // must then wait for them
+        if (!zero_pending_i) begin
+          zero_q[entry] <= 1'b0;
+        end
+
         // New request
         if (alloc_valid_i && free_onehot[entry]) begin
           valid_q[entry]    <= 1'b1;
@@ -377,7 +411,8 @@ module dz_pipe_replay #(
           size_q[entry]     <= alloc_size_i;
           fwd_mask_q[entry] <= alloc_fwd_mask_i;
           fwd_data_q[entry] <= alloc_fwd_data_i;
-          zero_q[entry]     <= alloc_zero_i;
+          zero_q[entry]     <= alloc_zero_i && zero_pending_i;
+          older_q[entry]    <= alloc_older;
         end
       end
     end

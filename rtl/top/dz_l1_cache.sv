@@ -998,6 +998,8 @@ module dz_l1_cache #(
   logic                 rq_lp_zero;
   logic [ LineAddr-1:0] rq_lk_line;
   logic                 rq_lk_hit;
+  logic [PaBits-$clog2(WordBytes)-1:0] rq_lp_lk_word;
+  logic                 rq_lp_lk_hit;
   logic                 rq_mp_valid;
   logic                 rq_mp_ready;
   logic [   RqBits-1:0] rq_mp_idx;
@@ -1019,6 +1021,7 @@ module dz_l1_cache #(
       .alloc_fwd_mask_i   (rq_alloc_fwd_mask),
       .alloc_fwd_data_i   (rq_alloc_fwd_data),
       .alloc_zero_i       (rq_alloc_zero),
+      .zero_pending_i     (zero_slot_valid || zero_mt_valid),
       .lp_upd_valid_i     (rq_lp_upd_valid),
       .lp_upd_idx_i       (rq_lp_upd_idx),
       .lp_upd_done_i      (rq_lp_upd_done),
@@ -1056,6 +1059,8 @@ module dz_l1_cache #(
       .evict_done_idx_i   (WaitBits'(ev_done_idx)),
       .lk_line_i          (rq_lk_line),
       .lk_hit_o           (rq_lk_hit),
+      .lp_lk_word_i       (rq_lp_lk_word),
+      .lp_lk_hit_o        (rq_lp_lk_hit),
       .free_count_o       (rq_free_count),
       .empty_o            ()
   );
@@ -1168,6 +1173,8 @@ module dz_l1_cache #(
       .mshr_lk_line_o     (mshr_lp_lk_line),
       .mshr_lk_hit_i      (mshr_lp_lk_hit),
       .mshr_lk_idx_i      (mshr_lp_lk_idx),
+      .rq_lk_word_o       (rq_lp_lk_word),
+      .rq_lk_hit_i        (rq_lp_lk_hit),
       .tag_rd_tag_i       (lt_rd_tag),
       .tag_rd_state_i     (lt_rd_state),
       .tag_rd_ue_i        (lt_rd_ue),

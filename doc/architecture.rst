@@ -86,7 +86,7 @@ Misses and fills
 - R beats are written into the reserved way through the bank write queues. After the last beat a fill install enters the main pipe. In stage 0 it wakes one request that waits for a free MSHR. In stage 3 it writes the tag with the state from RRESP, wakes the MSHR's waiters, frees the MSHR and queues RACK in the ACE master.
 - The replay queue holds each waiting request with its wake condition (an MSHR, any free MSHR, an eviction entry, a free way, or the next cycle). A request that registers in the cycle its event fires is woken. A freed MSHR wakes one waiter for any free MSHR, and a woken request that does not allocate passes the wake-up on.
 - Loads of one core word leave the replay queue in the order they entered it, and a new load of a word that an older load still waits for joins the queue behind it. A later load therefore never returns an older value than an earlier one.
-- A store drain, AMO, SC or CBO_ZERO of a line is retried while an older load of that line waits in the replay queue, so the load never sees a younger write of its own core. Loads taken while a CBO_ZERO is pending wait for it when they meet its line, and count as older than any later CBO_ZERO once it has been answered.
+- A store drain or CBO_ZERO of a line is retried, and an LR, AMO or SC does not start, while an older load of that line waits in the replay queue, so the load never sees a younger write of its own core. Loads taken while a CBO_ZERO is pending wait for it when they meet its line, and count as older than any later CBO_ZERO once it has been answered.
 
 Stores and atomics
 ==================

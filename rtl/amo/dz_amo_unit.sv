@@ -28,6 +28,7 @@ module dz_amo_unit #(
     // Ordering against earlier stores
     input logic smb_empty_i,
     input logic stores_done_i,  // every earlier store performed
+    input logic older_load_i,  // an older load of the line waits in the replay queue
     input logic store_error_i,  // a failure not yet reported by a fence or release atomic
     output logic store_error_take_o,
     output logic drain_all_o,
@@ -246,7 +247,7 @@ module dz_amo_unit #(
             err_q     <= DZ_ERR_BUS;
             sc_fail_q <= 1'b1;
             state_q   <= StRespond;
-          end else if (smb_empty_i && (stores_done_i || !rl_q)) begin
+          end else if (smb_empty_i && (stores_done_i || !rl_q) && !older_load_i) begin
             state_q <= (kind_q == DZ_AT_SC) ? StWrite : StRead;
           end
         end

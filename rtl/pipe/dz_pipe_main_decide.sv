@@ -679,8 +679,8 @@ module dz_pipe_main_decide #(
       end
 
       DZ_MP_DRAIN, DZ_MP_AMO_RD, DZ_MP_AMO_WR: begin
-        // Stores, AMOs and SC wait while an older load of the line waits for replay, but a
-        // pending ReadShared still learns that it must end Unique
+        // Stores wait while an older load of the line waits for replay, but a pending
+        // ReadShared still learns that it must end Unique
         if (s2_rq_hit_q && !s2_locked && (s2_op_i.op == DZ_MP_DRAIN) && s2_mshr_hit_q) begin
           s2_dec.rsp_kind = DZ_SR_MSHR;
           s2_dec.rsp_wait = WaitBits'(s2_mshr_idx_q);
@@ -688,7 +688,7 @@ module dz_pipe_main_decide #(
           s2_dec.mshr_idx = s2_mshr_idx_q;
           s2_dec.mshr_op  = (mshr_ent_op_i[s2_mshr_idx_q] == DZ_MSHR_READ_SHARED) ?
                             DZ_MSHR_CMD_SET_UPGRADE : DZ_MSHR_CMD_MERGE_STORE;
-        end else if ((s2_locked && (s2_op_i.op == DZ_MP_DRAIN)) || s2_rq_hit_q ||
+        end else if (((s2_locked || s2_rq_hit_q) && (s2_op_i.op == DZ_MP_DRAIN)) ||
                      s2_clean_pend) begin
           s2_dec.rsp_kind = DZ_SR_RETRY;
         end else if (s2_hit && s2_ev_hit_q) begin

@@ -71,6 +71,9 @@ module dz_pipe_replay #(
     // Waiting loads of one line, for stores that must not pass them
     input  logic [ LineAddr-1:0] lk_line_i,
     output logic                 lk_hit_o,
+    // Waiting loads of the line of an atomic, which is performed after them
+    input  logic [ LineAddr-1:0] at_line_i,
+    output logic                 at_hit_o,
     // Waiting loads of one core word, for new loads that must not pass them
     input  logic [ WordAddr-1:0] lp_lk_word_i,
     output logic                 lp_lk_hit_o,
@@ -280,8 +283,10 @@ module dz_pipe_replay #(
 
   always_comb begin
     lp_lk_hit_o = 1'b0;
+    at_hit_o    = 1'b0;
     for (int unsigned entry = 0; entry < Entries; entry++) begin
       lp_lk_hit_o |= valid_q[entry] && (addr_q[entry][PaBits-1:PaBits-WordAddr] == lp_lk_word_i);
+      at_hit_o |= valid_q[entry] && (addr_q[entry][PaBits-1:dz_offset_bits(Cfg)] == at_line_i);
     end
   end
 
@@ -301,7 +306,9 @@ module dz_pipe_replay #(
   logic               wake_any;
 
   for (genvar entry = 0; entry < Entries; entry++) begin : gen_any_wait
-    assign any_wait_vec[entry] = valid_q[entry] && (cond_q[entry] == CondAnyMshr);
+    // A load behind an older one of its word is not woken, or it would hold the wake-up
+    assign any_wait_vec[entry] = valid_q[entry] && (cond_q[entry] == CondAnyMshr) &&
+                                 !older_wait[entry];
   end
 
   assign token_out  = |(token_q & valid_q);

@@ -1000,6 +1000,8 @@ module dz_l1_cache #(
   logic                 rq_lk_hit;
   logic [PaBits-$clog2(WordBytes)-1:0] rq_lp_lk_word;
   logic                 rq_lp_lk_hit;
+  logic                 rq_at_hit;
+  logic [ LineAddr-1:0] lock_line;
   logic                 rq_mp_valid;
   logic                 rq_mp_ready;
   logic [   RqBits-1:0] rq_mp_idx;
@@ -1061,6 +1063,8 @@ module dz_l1_cache #(
       .lk_hit_o           (rq_lk_hit),
       .lp_lk_word_i       (rq_lp_lk_word),
       .lp_lk_hit_o        (rq_lp_lk_hit),
+      .at_line_i          (lock_line),
+      .at_hit_o           (rq_at_hit),
       .free_count_o       (rq_free_count),
       .empty_o            ()
   );
@@ -1239,7 +1243,6 @@ module dz_l1_cache #(
   logic        [ LineAddr-1:0] resv_line;
   logic                        resv_clear;
   logic                        lock_valid;
-  logic        [ LineAddr-1:0] lock_line;
   logic                        window_valid;
   logic        [ LineAddr-1:0] window_line;
   logic                        window_held;
@@ -1265,6 +1268,7 @@ module dz_l1_cache #(
       .busy_o           (at_busy),
       .smb_empty_i      (smb_empty),
       .stores_done_i    (stores_done),
+      .older_load_i     (rq_at_hit),
       .store_error_i    (store_error_open),
       .store_error_take_o(store_error_take),
       .drain_all_o      (at_drain_all),

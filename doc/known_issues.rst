@@ -13,12 +13,12 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``top_long_phantom``, ``top_b2_long_mix``, ``top_b2_long_phantom``, ``top_b2_long_errors``, ``top_b2_long_atomics``, ``top_b7_long_mix``
-     - a load (or an LR) returns the zeros of a CBO_ZERO of the same core that is younger than the load, so the load sees a later write of its own core. Not yet traced. ``top_long_phantom`` and ``top_b2_long_mix`` also have a load that returns a value older than one an earlier load of the line saw
-   * - ``top_b4_long_mix``, ``top_b4_long_reset``
-     - at the wide-core build a 16- or 32-byte load returns bytes older than a value that an earlier load of the same bytes returned. Not yet traced
-   * - ``top_long_errors``, ``top_b4_long_busy``, ``l2tb_rand_b1_s103``, ``l2tb_rand_reset_b1_s104``
-     - the ACE checker stops on a second transaction to a line that already has one outstanding from the same cache. The two L2 tests passed on the RTL of the middle of the session and fail after the last changes to the shared eviction, snoop and maintenance units were merged. The change that broke them is not yet found
+   * - ``top_b7_long_mix``
+     - a load (or an LR) returned the zeros of a CBO_ZERO of the same core that was younger than the load. The cause (a CBO_ZERO performed while an older load of its line still waited in the replay queue) is fixed, but this test has not been rerun on the fix
+   * - ``top_b4_long_mix``
+     - the load-order errors are gone, but the run hangs at cycle 151,220: a CBO_ZERO of core 0 is never answered although its MakeUnique completed and the line was installed. Not yet traced
+   * - ``top_long_phantom``, ``top_long_errors``, ``l2tb_rand_b1_s103``, ``l2tb_rand_reset_b1_s104``
+     - the ACE checker stops on a second transaction to a line that already has one outstanding from the same cache. In ``top_long_phantom`` (cycle 4114) and the two L2 tests it is the ReadUnique that fetches a line again after a CleanUnique whose Shared copy was invalidated, issued on AR before the CleanUnique's RACK
    * - ``top_b6_rand_c2``, ``top_b6_snoop_matrix``, ``top_b6_long_*``
      - the testbench at build 6 (16 ways, 128-byte lines, 32 MSHRs) still does not compile within the 12-minute build budget. The random fill of the SRAM models is no longer unrolled, which took the generated C++ from 198 MB to 43 MB, but the C++ compile still runs past the budget
    * - ``feat_ecc_poison``, ``feat_ecc_victim``, ``feat_flush_poison``, ``feat_ecc_scrub``
@@ -30,7 +30,7 @@ Failing tests
    * - ``feat_regs``
      - the test still expects CTRL.CACHE_EN, which has been removed from the register map (reset value 0x0000_7A18). A CBO_FLUSH of a clean line held Unique issues no Evict with EVICT_EN set
    * - ``feat_ord_nc_busy``
-     - with the bypass busy with earlier loads of one ordering ID, an NC or device store to another line of that ID raises AW before the older load's AR and R
+     - the test expects an NC or device store to raise AW after the R of a load that it calls older, but it presents the store on the port before that load, or in the same cycle, so by the core port's rules the store is the older request. The bypass orders the two as the specification requires (seed 320: store taken in cycle 265, load in 266). The test has to be changed, not the RTL
    * - ``l2tb_snoop_idle_b1``
      - a snoop to a line that is dirty in the L2 and in no L1 (after a PutDirty) is answered 9 cycles after AC against 8, for every snoop type. Lines held clean by the L2 alone, or by an L1, are answered within 8
    * - ``l2tb_snoop_busy_b1``
@@ -62,6 +62,7 @@ Not built or not measured
 - L2 acquires: no test makes every way of a set poisoned, so the ``DZ_ERR_ECC`` answer for that set is checked only by reading. The acquire queue's wake-ups are checked by the unit tests ``l2_replay_*`` only, because the L2 tests keep one acquire per L1 in flight and never run out of MSHRs or ways.
 - L1: the prefetcher is built as a unit but not connected as a main-pipe source. With it connected and enabled, random runs failed, so it was left out. A store-merge entry that covers the whole line is drained by ReadUnique or CleanUnique and a read-modify-write, not by MakeUnique as the specification's table of issued transactions states (only CBO_ZERO uses MakeUnique).
 - L1 core port: an LR waits for every CBO and fence taken before it, not only for a CBO_ZERO of its line, and a load taken in the same cycle as an AMO or SC waits for the whole atomic. Both cost cycles only; neither is measured.
+- L1 load order: a CBO_ZERO whose line has an older load waiting in the replay queue is retried through the main pipe until that load is answered, which spends a maintenance slot of the main pipe every few cycles for as long as the load's miss takes. An LR, AMO or SC waits before it starts, and a new load of a core word that an older load waits for joins the replay queue behind it. These cost cycles only and are not measured, apart from ``top_ldst_rate`` and ``top_stream``, which still meet their targets at build 0.
 - L1 eviction: an eviction entry does not raise AWVALID while any snoop to its line is in the snoop queue, dispatched or not, or waits for its CR handshake. Under a stream of snoops to one line this delays the write without a stated bound. No test measures it.
 - L1 wake-ups: the atomics unit, the maintenance engine and the replay queue take an MSHR or eviction completion of the last three cycles as the completion they were told to wait for. When the index was freed and reused within those cycles, the waiter retries once too early and then waits again. The maintenance engine excludes an eviction entry that its own CBO allocated, because there a wrong wake-up answered the CBO before its write.
 - Second review S2 in the L2 top: the probe table's reprobe of a grant made after an early probe is unit-tested, and ``l2tb_s2_grant_after_probe_b1`` sends invalidating snoops 0 to 15 cycles after an L1's request of a line the L2 holds, but no test checks from the ports that a grant fell between the early probe and the snoop's decision. The probe table's unit test runs the early-probe mode without the stage-4 answer, which only the L2 tests reach.

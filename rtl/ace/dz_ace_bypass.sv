@@ -452,11 +452,15 @@ module dz_ace_bypass #(
   // posted B errors belong to no response, so nothing is collected.
   logic [Orders-1:0] wr_part_err_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wr_part_err_q <= '0;
-    end else if (b_valid_i && !PostedStores) begin
-      wr_part_err_q[b_order_i] <= b_entry.posted && (wr_part_err_q[b_order_i] || b_resp_i[1]);
+  if (PostedStores) begin : gen_posted
+    assign wr_part_err_q = '0;
+  end else begin : gen_part_err
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        wr_part_err_q <= '0;
+      end else if (b_valid_i) begin
+        wr_part_err_q[b_order_i] <= b_entry.posted && (wr_part_err_q[b_order_i] || b_resp_i[1]);
+      end
     end
   end
 

@@ -16,7 +16,7 @@ Failing tests
    * - ``top_b7_long_mix``
      - a load (or an LR) returned the zeros of a CBO_ZERO of the same core that was younger than the load. The cause (a CBO_ZERO performed while an older load of its line still waited in the replay queue) is fixed, but this test has not been rerun on the fix
    * - ``top_b4_long_mix``
-     - the load-order errors are gone, but the run hangs at cycle 151,220: a CBO_ZERO of core 0 is never answered although its MakeUnique completed and the line was installed. Not yet traced
+     - in the last run, on the RTL before RACKs were put in R-last order, the load-order errors were gone but the run hung at cycle 151,220: a CBO_ZERO of core 0 (issued in cycle 103,862) was never answered although its MakeUnique completed and its line was installed UniqueDirty. It was not being retried for an older load of its line. Not traced further, and not rerun on the merged RTL
    * - ``top_long_errors``
      - a device load returns bytes that only a failed device SC of the same core wrote, so the failed SC's write reached memory. The test got past its earlier ACE checker stop when RACKs were put in R-last order, and this is the first failure after it. Not yet traced
    * - ``l2tb_ecc_single_b1``

@@ -21,8 +21,6 @@ Failing tests
      - a device load returns bytes that only a failed device SC of the same core wrote, so the failed SC's write reached memory (seed 1008, cycle 38,446 on the merged RTL: an LR of 0x901014 returns a byte of a failed SC). The test got past its earlier ACE checker stop when RACKs were put in R-last order, and this is the first failure after it. Not yet traced
    * - ``top_b6_rand_c2``, ``top_b6_snoop_matrix``, ``top_b6_long_*``
      - the testbench at build 6 (16 ways, 128-byte lines, 32 MSHRs) still does not compile within the 12-minute build budget. The random fill of the SRAM models is no longer unrolled, which took the generated C++ from 198 MB to 43 MB, but the C++ compile still runs past the budget
-   * - ``feat_ecc_rand_double``
-     - a line poisoned while SharedDirty answered a CleanInvalid with WasUnique and Error (seed 309, cache 3, line 0x100040), where the specification (Snoops) gives Error alone, because the line is held Shared. A poisoned Shared state now keeps that attribute and the snoop table's unit test (``pipe_snoop_resp``) passes, but this test has not been rerun with the top-level checker that knows poisoned lines
    * - ``feat_pf_stream``
      - the L1 prefetcher is not connected, so PF_EN has no effect and nothing is prefetched
    * - ``feat_regs``

@@ -13,14 +13,16 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``top_b7_long_mix``
-     - a load (or an LR) returned the zeros of a CBO_ZERO of the same core that was younger than the load. The cause (a CBO_ZERO performed while an older load of its line still waited in the replay queue) is fixed, but this test has not been rerun on the fix
    * - ``top_b4_long_mix``
      - in the last run, on the RTL before RACKs were put in R-last order, the load-order errors were gone but the run hung at cycle 151,220: a CBO_ZERO of core 0 (issued in cycle 103,862) was never answered although its MakeUnique completed and its line was installed UniqueDirty. It was not being retried for an older load of its line. Not traced further, and not rerun on the merged RTL
    * - ``top_long_errors``
      - a device load returns bytes that only a failed device SC of the same core wrote, so the failed SC's write reached memory (seed 1008, cycle 38,446 on the merged RTL: an LR of 0x901014 returns a byte of a failed SC). The test got past its earlier ACE checker stop when RACKs were put in R-last order, and this is the first failure after it. Not yet traced
    * - ``top_b6_rand_c2``, ``top_b6_snoop_matrix``, ``top_b6_long_*``
      - the testbench at build 6 (16 ways, 128-byte lines, 32 MSHRs) still does not compile within the 12-minute build budget. The random fill of the SRAM models is no longer unrolled, which took the generated C++ from 198 MB to 43 MB, but the C++ compile still runs past the budget
+   * - ``top_b7_long_mix``
+     - a load (or an LR) returned the zeros of a CBO_ZERO of the same core that was younger than the load. The CBO_ZERO now waits for older loads of its line in the replay queue, but this test has not been rerun at build 7 with that. Besides, the run stops on the one-transaction-per-line assertion of the ACE master: cache 1 issues an AR of line 0x104000 one cycle after the AW of the WriteBack that a CBO_INVAL of that line made, with no B yet (cycle 118,324). The AR's kind is not printed because the run stops first. Not yet traced
+   * - ``top_b2_m_stranded_store``
+     - at build 2 a fence after a store whose line was taken by a ReadUnique snoop just after its fill (the store had drained, the snoop took the data with PassDirty) is not answered within 4,000 cycles. At build 0 the same test passes. Not yet traced
    * - ``feat_pf_stream``
      - the L1 prefetcher is not connected, so PF_EN has no effect and nothing is prefetched
    * - ``feat_regs``
@@ -75,11 +77,11 @@ Not built or not measured
 - The top-level monitor accepts, for any snoop whose CR follows an AW of its line, an answer from the line as it was before that write, without checking that the snoop came before AWVALID. With R errors on, stores that a failed fill may have dropped are counted as possibly dropped, which weakens the load checks of those runs. The store-merge-buffer-full and replay-queue-full cover points are read from a held-off store or load channel, which stands in for them.
 - ECC at the top level: errors are injected by a testbench backdoor into the behavioral SRAM models (see the verification notes). The random ECC tests cannot tell which injected flips a hit consumed, so they check that no error is returned as good data and count the reports per set, not per flip.
 - Timing: the RTL as finally merged has not been synthesized. The last whole-L1 ``make synth`` run, on RTL before the drain claim and the ECC repair operation, met 2.5 ns with +148 ps at the slow corner, without wires, and its tightest paths still start at the main tag RAM and end in the bank write queues and the data macro enables (``doc/timing.rst``). The data macro chip enable and address still follow the tag compare, and no path has been timed after placement.
-- Area: the snoop unit keeps one line of CD data per AC slot. With three line buffers, taken at dispatch, it is about 14,000 cells smaller, but ``top_rand_c2`` (seed 102) then fails with an SC that succeeds without its reservation. The cause is not diagnosed.
+- Area: the snoop unit keeps one line of CD data per AC slot. With three line buffers, taken at dispatch, it is about 14,000 cells smaller. On the RTL with RACKs in R-last order, ``top_rand_c2`` (seed 102) passes with three buffers, as do 15 more seeds of the two-core random test and 6 of the four-core atomics test, so the SC that succeeded without its reservation was not seen again and its cause is still not known. The three buffers are not in the RTL, because with their snoop timing ``top_long_busy`` (a load returns the bytes of a younger store of its own core) and ``top_long_reset`` (a load returns a value newer than a later load saw) fail at build 0, the load-order failure classes listed above.
 - Synthesis: the L2 default build has not been synthesized since the request array of the L2 replay queue was cut to the fields that the main pipe reads (tag, opcode and address, 36 by 58 bits at the default build), which keeps it under the 4,096 bits above which an array must sit behind an SRAM wrapper.
 - Layout: ``make pnr`` has not been run to completion for any block. The L1 default is about 263,000 cells, past the 40,000 at which units are laid out one by one. The MSHR file was routed with no router DRC violations, but its post-route timing was not reported. Units that take type parameters need build wrappers before the flow can take them, and the data array (about 61,000 cells) and store-merge buffer (about 43,000) must be split first.
 - CI time: one ``.ci/run`` took 51 minutes on the development machine with a second run beside it, against the aim of about half an hour. It has not been timed alone.
-- Line and branch coverage has not been measured (``make coverage`` was not run). Mutant rows 6, 11, 15, 19, 20 and 27 are held out of CI for want of a test that catches them (``doc/mutants.rst``).
+- Line and branch coverage has not been measured (``make coverage`` was not run). Mutant rows 6, 11, 19 and 27 are held out of CI for want of a test that catches them (``doc/mutants.rst``).
 - The L1 and L2 tops repeat large wiring blocks (the instantiation of the shared units), and the L2 main pipe (``dz_pipe_l2_main_decide.sv``) repeats parts of the lookup of the L1 main pipe. A shared unit-wiring layer would remove most of it.
 - The L2 rumur model has one line, so the design-review case R7 (releases stuck behind acquires of other lines) is not model-checked, and it has no errors, reset, CBOs or uncached accesses (``doc/protocol_model.rst``).
 - The L2 testbench judges inclusion from the ports only. A clean line can leave an L2 without an ACE transaction, so an L1 that keeps a line its L2 dropped silently is seen only at the next snoop, writeback or grant of that line. It drives no DVM messages. Only the ECC and flush tests drive APB, and the random tests inject no array errors. The ECC tests find a line's way by matching its latest data in the data RAMs, and they take the data bits of each 72-bit code word to be its low 64 bits.

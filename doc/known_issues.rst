@@ -18,23 +18,21 @@ Failing tests
    * - ``top_long_errors``
      - a device load returns bytes that only a failed device SC of the same core wrote, so the failed SC's write reached memory (seed 1008, cycle 38,446 on the merged RTL: an LR of 0x901014 returns a byte of a failed SC). The test got past its earlier ACE checker stop when RACKs were put in R-last order, and this is the first failure after it. Not yet traced
    * - ``top_b6_rand_c2``, ``top_b6_snoop_matrix``, ``top_b6_long_*``
-     - the testbench at build 6 (16 ways, 128-byte lines, 32 MSHRs) still does not compile within the 12-minute build budget. The random fill of the SRAM models is no longer unrolled, which took the generated C++ from 198 MB to 43 MB, but the C++ compile still runs past the budget
+     - the testbench at build 6 (16 ways, 128-byte lines, 32 MSHRs) still does not compile within the 12-minute build budget on the shared development machine. The bank write queue lookup, the SECDED decoder and the RAM models' random fill no longer unroll per way and per bank, which took the generated C++ from 75 MB to 45 MB (build 0 generates 24 MB). Built with a 25-minute limit while the machine ran about 18 jobs on 8 cores, the build took 23 minutes of wall time, against 14.5 minutes for build 0 at the same time, and ``top_b6_rand_c2`` and ``top_b6_snoop_matrix`` then passed. With the 12-minute budget on the same loaded machine the build was stopped twice, the second time with the RAM backdoor of the testbench no longer inlined per RAM and the slow-path C++ compiled at -O0. The build has not been timed on a quiet machine, and the long tests have not been run at build 6
    * - ``top_b7_long_mix``
      - a load (or an LR) returned the zeros of a CBO_ZERO of the same core that was younger than the load. The CBO_ZERO now waits for older loads of its line in the replay queue, but this test has not been rerun at build 7 with that. Besides, the run stops on the one-transaction-per-line assertion of the ACE master: cache 1 issues an AR of line 0x104000 one cycle after the AW of the WriteBack that a CBO_INVAL of that line made, with no B yet (cycle 118,324). The AR's kind is not printed because the run stops first. Not yet traced
    * - ``top_b2_m_stranded_store``
      - at build 2 a fence after a store whose line was taken by a ReadUnique snoop just after its fill (the store had drained, the snoop took the data with PassDirty) is not answered within 4,000 cycles. At build 0 the same test passes. Not yet traced
-   * - ``feat_pf_stream``
-     - the L1 prefetcher is not connected, so PF_EN has no effect and nothing is prefetched
-   * - ``feat_regs``
-     - a CBO_FLUSH of a clean line held Unique issues no Evict with EVICT_EN set. The rest of the test (reset values, writable bits, PSLVERR, the log and its write-one-to-clear bits, IRQ_EN, LR_WINDOW) passes
    * - ``l2tb_snoop_idle_b1``
      - a snoop to a line that is dirty in the L2 and in no L1 (after a PutDirty) is answered 9 cycles after AC against 8, for every snoop type. Lines held clean by the L2 alone, or by an L1, are answered within 8
    * - ``l2tb_snoop_busy_b1``
      - under saturating inner-port traffic the worst CR comes 42 cycles after AC against 32 (59 in an earlier run), with the L1s answering probes within 3 cycles when no Put is queued ahead of the answer
    * - ``l2tb_cbo_b1``, ``l2tb_rand_full_b1_s105``, ``l2tb_rand_full_b5_s505``
      - CBO requests on the inner port are answered with ``DZ_ERR_BUS`` (not built)
+   * - ``l2tb_flush_keep_b1``
+     - a whole-cache flush with INVALIDATE 0 must keep the lines it cleans, as the FLUSH register gives, so a later Get of a line the L2 held is a hit. The test passed in its last run, but it neither prints nor asserts how many lines its kept-line check found, so the pass may not have tested anything. It stays on the list until the check is shown to have run
    * - ``l2tb_ecc_double_b1``
-     - the test reads the error log right after the grant of a clean line with a double-bit error, but the L2 repair logs UE_DATA only after it has probed the L1 that took the errored grant, so the four clean-line errors are counted as unreported. A CBO Clean of a poisoned line is answered ``DZ_ERR_BUS`` because inner-port CBOs are not built
+     - all eight double-bit errors are reported (UE_DATA at the word's address, source 7), clean lines are fetched again and dirty ones stay poisoned. The test fails only on a CBO Clean of a poisoned line, which is answered ``DZ_ERR_BUS`` because inner-port CBOs are not built
    * - ``l2tb_ecc_double_rand_b1``
      - with double-bit flips under random traffic the inclusion check fails from cycle 3374 of seed 45: L1 1 keeps a Shared copy of line 0x240140 that L2 0 does not hold on ACE. In the trace, L2 0 held the line with L1 0 and L1 1 sharing it, a snoop from L2 1 took it with an error (L2 1's fill was answered ``DZ_ERR_BUS`` at cycle 3188), and an Upgrade from L1 1 was granted with ``DZ_ERR_ECC`` at cycle 3362, after which L1 1 kept its Shared copy. Whether the snoop answer of a line with an uncorrectable word, the repair that follows it, or the check's model of a line left with an error is wrong has not been decided
 
@@ -53,7 +51,7 @@ Build 6 does not build, so none of its points is hit.
 Not built or not measured
 =========================
 
-- L2: CBOs on the inner port are answered with ``DZ_ERR_BUS`` and have no effect. NC and device acquires are tested from the ports by ``l2tb_uncached_b1`` (loads, stores and LR/SC pairs of up to 8 bytes, several in flight per L1, with the order of reads and writes of one ID checked on ACE) and the random mix. No test sends an access wider than the ACE bus or an R or B error to them, and ``dz_inner_uncached`` has no unit test of its own. The stride prefetcher and its APB controls are not connected in the L2. Snoops that wait for the B of an eviction entry, and acquires that wait for a Put still in flight, are retried rather than woken. The snoop CR latency of 8 cycles is measured only at the default build, with L1 answers whose last transfer comes 2 cycles after the probe (``l2_smoke_b1``). At build 5 a four-beat answer with data takes longer than the assumed 3 cycles, and CR comes 9 cycles after AC.
+- L2: CBOs on the inner port are answered with ``DZ_ERR_BUS`` and have no effect. NC and device acquires are tested from the ports by ``l2tb_uncached_b1`` (loads, stores and LR/SC pairs of up to 8 bytes, several in flight per L1, with the order of reads and writes of one ID checked on ACE) and the random mix. No test sends an access wider than the ACE bus or an R or B error to them, and ``dz_inner_uncached`` has no unit test of its own. The stride prefetcher is not connected in the L2, so PF_CTRL and CTRL.PF_EN are left out of the L2 register map. Snoops that wait for the B of an eviction entry, and acquires that wait for a Put still in flight, are retried rather than woken. The snoop CR latency of 8 cycles is measured only at the default build, with L1 answers whose last transfer comes 2 cycles after the probe (``l2_smoke_b1``). At build 5 a four-beat answer with data takes longer than the assumed 3 cycles, and CR comes 9 cycles after AC.
 - L2 snoops: poisoned probe answers and an uncorrectable word in the L2's copy are tested by ``l2tb_s6_poison_b1``. No test fills the probe table so that a snoop waits for room. A snoop that meets an acquire's or a victim's probe job of its line waits for it, which the random snoop tests reach, but no test counts how often.
 - L2 reliability: the repair, the scrubber and the whole-cache flush are tested by ``l2_ecc_flush_*`` only, with single-bit flips in busy sets, one double-bit flip of an idle tag entry and both flush modes. No test makes an L2 data word uncorrectable, so the poisoning of a dirty line, the invalidation of a clean one, the probe of its L1 copies before that, and the wait of a flush for a repair are checked only by reading. ``CTRL.ECC_CORR_EN`` clear is not tested in the L2.
 - L2 victims: an acquire's victim is read in stage 3, after its tag has been written Invalid and its way given to the fill, so a victim read that finds an uncorrectable word cannot be undone. The eviction buffer then gets poisoned words for a write, which its assertion rejects, and in a build without assertions the words would be written with their byte strobes off (memory keeps its older data for them). The scrubber narrows the window, but only a victim read in stage 1 or a cancellable allocation would close it.
@@ -62,7 +60,8 @@ Not built or not measured
 - L2 poisoned states: a repair that finds an uncorrectable word in a SharedDirty line poisons it as ``DZ_STATE_PD``, the state of a line held Unique, because the L2 main pipe does not use the Shared poisoned state ``DZ_STATE_PS`` yet. Snoops of such a line answer with WasUnique set.
 - L2 Puts and probe answers that miss are dropped, also when the set has an uncorrectable tag entry that may hold their line. Reads of a poisoned line post a repair that finds nothing to do.
 - L2 acquires: the ``DZ_ERR_ECC`` answer for a set whose ways are all poisoned is tested by ``l2tb_ecc_set_poisoned_b1``. The acquire queue's wake-ups are checked by the unit tests ``l2_replay_*`` only, because the L2 tests keep one acquire per L1 in flight and never run out of MSHRs or ways.
-- L1: the prefetcher is built as a unit but not connected as a main-pipe source. With it connected and enabled, random runs failed, so it was left out. A store-merge entry that covers the whole line is drained by ReadUnique or CleanUnique and a read-modify-write, not by MakeUnique as the specification's table of issued transactions states (only CBO_ZERO uses MakeUnique).
+- L1 prefetcher: the shipped random test with prefetching on (``feat_pf_random``) uses the random mix of ``random`` only, and no test counts the prefetches that a random run issues. In the short random pool a stride rarely points at a line the test uses, so that run mainly checks that prefetching does no harm. The long tests place a run of consecutive lines in one page, where strides repeat. We ran the build-0 random and long tests of ``tests.list`` on a copy of the RTL whose CTRL reset value sets PF_EN. Every random test passed, and so did ``long_mix`` (seed 1001), ``long_atomics``, ``long_cbo``, ``long_busy``, ``long_errors`` and ``long_reset``. ``long_mix`` (seed 1002) and ``long_phantom`` failed as they do without prefetching. ``long_nc`` (seed 1005) failed with a load that returned a byte newer than a later load of the same core saw, the class of the ``top_long_mix_b`` failure, on a line in a page with two pool lines, where no stride repeats and nothing is prefetched. It passed with prefetching off before the last merge of main and has not been traced. Prefetches are dropped, never retried, and nothing measures how many are dropped.
+- L1: a store-merge entry that covers the whole line is drained by ReadUnique or CleanUnique and a read-modify-write, not by MakeUnique as the specification's table of issued transactions states (only CBO_ZERO uses MakeUnique).
 - L1 core port: an LR waits for every CBO and fence taken before it, not only for a CBO_ZERO of its line, and a load taken in the same cycle as an AMO or SC waits for the whole atomic. Both cost cycles only; neither is measured.
 - L1 load order: a CBO_ZERO whose line has an older load waiting in the replay queue is retried through the main pipe until that load is answered, which spends a maintenance slot of the main pipe every few cycles for as long as the load's miss takes. An LR, AMO or SC waits before it starts, and a new load of a core word that an older load waits for joins the replay queue behind it. These cost cycles only and are not measured, apart from ``top_ldst_rate`` and ``top_stream``, which still meet their targets at build 0.
 - L1 eviction: an eviction entry does not raise AWVALID while any snoop to its line is in the snoop queue, dispatched or not, or waits for its CR handshake. Under a stream of snoops to one line this delays the write without a stated bound. No test measures it.
@@ -70,16 +69,16 @@ Not built or not measured
 - Second review S2 in the L2 top: the probe table's reprobe of a grant made after an early probe is unit-tested, and ``l2tb_s2_grant_after_probe_b1`` sends invalidating snoops 0 to 15 cycles after an L1's request of a line the L2 holds, and counts the grants whose first beat falls between the AC handshake and the CR (6 of 16 in the last run). The inclusion checks then cover the reprobe. The probe table's unit test runs the early-probe mode without the stage-4 answer, which only the L2 tests reach.
 - Second review S3: a fill answered with PassDirty and an error installs the line poisoned (``top_m_poisoned_fill_store``, unit test ``mshr_*``), and ``feat_flush_poison`` flushes and cleans a poisoned line. The ACE checker learns that a line is poisoned only from such a fill or from a snoop answer with Error that keeps a dirty line, because poisoning itself is not seen at the ports. A Unique line that may be dirty and answers with Error and keeps its copy stays only possibly dirty in the checker, because a clean line with an uncorrectable word answers the same bits.
 - ECC repairs in the L1 main pipe (the repair and scrub operation, tag repair from the other copy, poisoned ways, cancelled accesses and the error events) have no unit test of their own. They are checked at the top level by the ECC feature tests.
-- A main-pipe access that reads an uncorrectable word is cancelled in stage 3 from the decoded data, and a repair's tag write and corrected-line write are chosen there too. This puts the data-RAM read and SECDED decode in front of the tag write enable, the MSHR command and the eviction allocation. ``make synth`` has not been run on it.
+- A main-pipe access that reads an uncorrectable word is cancelled in stage 3 from the decoded data, and a repair's tag write and corrected-line write are chosen there too. This puts the data-RAM read and SECDED decode in front of the next main-pipe read enable and the data macro address. In ``make synth`` of fa94b6f it is the worst path, +160.8 ps at the slow corner without wires, less than the 10% of the period we keep as margin after synthesis (``doc/timing.rst``), and we expect it to fail after placement. Moving the cancel one stage later needs a fifth main-pipe stage: the same-set interlock must then cover stage 3, stage-4 tag writes must be bypassed to stage 1, and MSHR and eviction-entry allocations must all move to stage 4 so that the MSHR file still takes one command a cycle, which adds a cycle to the MSHR retirement bound and to the snoop answer. Reading all ways of the line in stage 1 instead would take the decode and the compare off those paths without a new stage, at the cost of four times the main-pipe read energy and a bank write-queue lookup of every way. Neither is built.
 - A load whose word is uncorrectable in a line that is not poisoned replays until its repair has run. The repair goes ahead of every main-pipe source except fill installs, but the specification gives no bound for that wait.
 - A posted store dropped on a poisoned way or set is logged as POISON but is not reported to the next fence.
 - A fill answered with PassDirty, IsShared and an error installs the line poisoned Unique, although other caches may hold it Shared. Only a repair keeps the Shared attribute of a line it poisons. The L2 has no poisoned Shared state at all.
 - The top-level monitor accepts, for any snoop whose CR follows an AW of its line, an answer from the line as it was before that write, without checking that the snoop came before AWVALID. With R errors on, stores that a failed fill may have dropped are counted as possibly dropped, which weakens the load checks of those runs. The store-merge-buffer-full and replay-queue-full cover points are read from a held-off store or load channel, which stands in for them.
 - ECC at the top level: errors are injected by a testbench backdoor into the behavioral SRAM models (see the verification notes). The random ECC tests cannot tell which injected flips a hit consumed, so they check that no error is returned as good data and count the reports per set, not per flip.
-- Timing: the RTL as finally merged has not been synthesized. The last whole-L1 ``make synth`` run, on RTL before the drain claim and the ECC repair operation, met 2.5 ns with +148 ps at the slow corner, without wires, and its tightest paths still start at the main tag RAM and end in the bank write queues and the data macro enables (``doc/timing.rst``). The data macro chip enable and address still follow the tag compare, and no path has been timed after placement.
+- Timing: the last whole-L1 ``make synth`` run (fa94b6f) met 2.5 ns at the slow corner without wires, worst setup slack +160.8 ps and hold +30.8 ps. Its worst path is the stage-3 ECC cancel above. The bank queue read change (3e4de97) and the store-merge buffer reads (4087157) were synthesized unit by unit only, and no whole-L1 run covers the RTL after them.
 - Area: the snoop unit keeps one line of CD data per AC slot. With three line buffers, taken at dispatch, it is about 14,000 cells smaller. On the RTL with RACKs in R-last order, ``top_rand_c2`` (seed 102) passes with three buffers, as do 15 more seeds of the two-core random test and 6 of the four-core atomics test, so the SC that succeeded without its reservation was not seen again and its cause is still not known. The three buffers are not in the RTL, because with their snoop timing ``top_long_busy`` (a load returns the bytes of a younger store of its own core) and ``top_long_reset`` (a load returns a value newer than a later load saw) fail at build 0, the load-order failure classes listed above.
-- Synthesis: the L2 default build has not been synthesized since the request array of the L2 replay queue was cut to the fields that the main pipe reads (tag, opcode and address, 36 by 58 bits at the default build), which keeps it under the 4,096 bits above which an array must sit behind an SRAM wrapper.
-- Layout: ``make pnr`` has not been run to completion for any block. The L1 default is about 263,000 cells, past the 40,000 at which units are laid out one by one. The MSHR file was routed with no router DRC violations, but its post-route timing was not reported. Units that take type parameters need build wrappers before the flow can take them, and the data array (about 61,000 cells) and store-merge buffer (about 43,000) must be split first.
+- Synthesis: the L2 default build synthesizes (345,939 cells on 9a83027) but fails 2.5 ns before placement, worst setup slack -2,810.9 ps at WC (``doc/timing.rst``). Most of it is the unbuffered reset-sweep net to the tag macros, but an MSHR valid bit through the main pipe's arbitration, commit and snoop answer into the snoop line buffers fails by 72.8 ps in logic alone.
+- Layout: ``make pnr`` has not been run to completion for any block. The L1 default is about 259,000 cells, past the 40,000 at which units are laid out one by one. On the RTL of 4087157 only the bank write queue (+934 ps) and the main pipe were taken to global placement (``doc/timing.rst``), and the main pipe needs 12% utilization for its 5,484 pins. The MSHR file was routed earlier with no router DRC violations, but its post-route timing was not reported. Units that take type parameters need build wrappers before the flow can take them, and the data array (about 62,000 cells) must be split first.
 - CI time: one ``.ci/run`` took 51 minutes on the development machine with a second run beside it, against the aim of about half an hour. It has not been timed alone.
 - Line and branch coverage has not been measured (``make coverage`` was not run). Mutant rows 6, 11, 19 and 27 are held out of CI for want of a test that catches them (``doc/mutants.rst``).
 - The L1 and L2 tops repeat large wiring blocks (the instantiation of the shared units), and the L2 main pipe (``dz_pipe_l2_main_decide.sv``) repeats parts of the lookup of the L1 main pipe. A shared unit-wiring layer would remove most of it.

@@ -13,20 +13,14 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``top_long_phantom``, ``top_b2_long_mix``, ``top_b2_long_phantom``, ``top_b2_long_errors``, ``top_b2_long_atomics``, ``top_b7_long_mix``
-     - a load (or an LR) returns the zeros of a CBO_ZERO of the same core that is younger than the load, so the load sees a later write of its own core. Not yet traced. ``top_long_phantom`` and ``top_b2_long_mix`` also have a load that returns a value older than one an earlier load of the line saw
-   * - ``top_b4_long_mix``, ``top_b4_long_reset``
-     - at the wide-core build a 16- or 32-byte load returns bytes older than a value that an earlier load of the same bytes returned. Not yet traced
+   * - ``top_b4_long_mix``
+     - in the last run, on the RTL before RACKs were put in R-last order, the load-order errors were gone but the run hung at cycle 151,220: a CBO_ZERO of core 0 (issued in cycle 103,862) was never answered although its MakeUnique completed and its line was installed UniqueDirty. It was not being retried for an older load of its line. Not traced further, and not rerun on the merged RTL
    * - ``top_long_errors``
-     - a device load returns bytes that only a failed device SC of the same core wrote, so the failed SC's write reached memory. The test got past its earlier ACE checker stop when RACKs were put in R-last order (see the ``top_b4_long_busy`` row), and this is the first failure after it. Not yet traced
-   * - ``top_long_mix_b``
-     - passed before RACKs were put in R-last order. With that timing change a load returns a value newer than one that a later load of the same core returned, the class of the ``top_long_phantom`` failures. Not yet traced
-   * - ``top_b7_long_mix``
-     - besides the load-order failure above, the run stops on the one-transaction-per-line assertion of the ACE master: cache 1 issues an AR of line 0x104000 one cycle after the AW of the WriteBack that a CBO_INVAL of that line made, with no B yet (cycle 118,324). The AR's kind is not printed because the run stops first. Not yet traced
-   * - ``top_b4_long_busy``, ``top_b4_long_phantom``, ``top_long_atomics``, ``top_b2_long_reset``
-     - load-order failures of the classes above, which the timing of RACKs in R-last order exposes (``top_b2_long_reset``: the zeros of a younger CBO_ZERO, and an AMO that returns a value older than its own core's earlier write): at build 4 a 16-byte load returns bytes newer than a later load saw and a load returns the zeros of a younger CBO_ZERO of its own core (``long_busy``), and a 32-byte load returns the bytes of a younger AMO of its own core (``long_phantom``). ``top_long_atomics`` shows the younger CBO_ZERO case at build 0. ``top_b4_long_phantom``, ``top_long_atomics`` and ``top_b2_long_reset`` passed before that change. A CBO_ZERO that waited for older loads of its line in replay removed the build-0 case but could wait for ever (``top_b4_long_errors`` hung), so it was taken out again. Not yet traced
+     - a device load returns bytes that only a failed device SC of the same core wrote, so the failed SC's write reached memory (seed 1008, cycle 38,446 on the merged RTL: an LR of 0x901014 returns a byte of a failed SC). The test got past its earlier ACE checker stop when RACKs were put in R-last order, and this is the first failure after it. Not yet traced
    * - ``top_b6_rand_c2``, ``top_b6_snoop_matrix``, ``top_b6_long_*``
      - the testbench at build 6 (16 ways, 128-byte lines, 32 MSHRs) still does not compile within the 12-minute build budget on the shared development machine. The bank write queue lookup, the SECDED decoder and the RAM models' random fill no longer unroll per way and per bank, which took the generated C++ from 75 MB to 45 MB (build 0 generates 24 MB). Built with a 25-minute limit while the machine ran about 18 jobs on 8 cores, the build took 23 minutes of wall time, against 14.5 minutes for build 0 at the same time, and ``top_b6_rand_c2`` and ``top_b6_snoop_matrix`` then passed. With the 12-minute budget on the same loaded machine the build was stopped twice, the second time with the RAM backdoor of the testbench no longer inlined per RAM and the slow-path C++ compiled at -O0. The build has not been timed on a quiet machine, and the long tests have not been run at build 6
+   * - ``top_b7_long_mix``
+     - a load (or an LR) returned the zeros of a CBO_ZERO of the same core that was younger than the load. The CBO_ZERO now waits for older loads of its line in the replay queue, but this test has not been rerun at build 7 with that. Besides, the run stops on the one-transaction-per-line assertion of the ACE master: cache 1 issues an AR of line 0x104000 one cycle after the AW of the WriteBack that a CBO_INVAL of that line made, with no B yet (cycle 118,324). The AR's kind is not printed because the run stops first. Not yet traced
    * - ``top_b2_m_stranded_store``
      - at build 2 a fence after a store whose line was taken by a ReadUnique snoop just after its fill (the store had drained, the snoop took the data with PassDirty) is not answered within 4,000 cycles. At build 0 the same test passes. Not yet traced
    * - ``l2tb_snoop_idle_b1``
@@ -69,6 +63,7 @@ Not built or not measured
 - L1 prefetcher: the shipped random test with prefetching on (``feat_pf_random``) uses the random mix of ``random`` only, and no test counts the prefetches that a random run issues. In the short random pool a stride rarely points at a line the test uses, so that run mainly checks that prefetching does no harm. The long tests place a run of consecutive lines in one page, where strides repeat. We ran the build-0 random and long tests of ``tests.list`` on a copy of the RTL whose CTRL reset value sets PF_EN. Every random test passed, and so did ``long_mix`` (seed 1001), ``long_atomics``, ``long_cbo``, ``long_busy``, ``long_errors`` and ``long_reset``. ``long_mix`` (seed 1002) and ``long_phantom`` failed as they do without prefetching. ``long_nc`` (seed 1005) failed with a load that returned a byte newer than a later load of the same core saw, the class of the ``top_long_mix_b`` failure, on a line in a page with two pool lines, where no stride repeats and nothing is prefetched. It passed with prefetching off before the last merge of main and has not been traced. Prefetches are dropped, never retried, and nothing measures how many are dropped.
 - L1: a store-merge entry that covers the whole line is drained by ReadUnique or CleanUnique and a read-modify-write, not by MakeUnique as the specification's table of issued transactions states (only CBO_ZERO uses MakeUnique).
 - L1 core port: an LR waits for every CBO and fence taken before it, not only for a CBO_ZERO of its line, and a load taken in the same cycle as an AMO or SC waits for the whole atomic. Both cost cycles only; neither is measured.
+- L1 load order: a CBO_ZERO whose line has an older load waiting in the replay queue is retried through the main pipe until that load is answered, which spends a maintenance slot of the main pipe every few cycles for as long as the load's miss takes. An LR, AMO or SC waits before it starts, and a new load of a core word that an older load waits for joins the replay queue behind it. These cost cycles only and are not measured, apart from ``top_ldst_rate`` and ``top_stream``, which still meet their targets at build 0.
 - L1 eviction: an eviction entry does not raise AWVALID while any snoop to its line is in the snoop queue, dispatched or not, or waits for its CR handshake. Under a stream of snoops to one line this delays the write without a stated bound. No test measures it.
 - L1 wake-ups: the atomics unit, the maintenance engine and the replay queue take an MSHR or eviction completion of the last three cycles as the completion they were told to wait for. When the index was freed and reused within those cycles, the waiter retries once too early and then waits again. The maintenance engine excludes an eviction entry that its own CBO allocated, because there a wrong wake-up answered the CBO before its write.
 - Second review S2 in the L2 top: the probe table's reprobe of a grant made after an early probe is unit-tested, and ``l2tb_s2_grant_after_probe_b1`` sends invalidating snoops 0 to 15 cycles after an L1's request of a line the L2 holds, and counts the grants whose first beat falls between the AC handshake and the CR (6 of 16 in the last run). The inclusion checks then cover the reprobe. The probe table's unit test runs the early-probe mode without the stage-4 answer, which only the L2 tests reach.

@@ -1005,6 +1005,10 @@ module dz_l1_cache #(
   logic                 rq_lp_zero;
   logic [ LineAddr-1:0] rq_lk_line;
   logic                 rq_lk_hit;
+  logic [PaBits-$clog2(WordBytes)-1:0] rq_lp_lk_word;
+  logic                 rq_lp_lk_hit;
+  logic                 rq_at_hit;
+  logic [ LineAddr-1:0] lock_line;
   logic                 rq_mp_valid;
   logic                 rq_mp_ready;
   logic [   RqBits-1:0] rq_mp_idx;
@@ -1026,6 +1030,7 @@ module dz_l1_cache #(
       .alloc_fwd_mask_i   (rq_alloc_fwd_mask),
       .alloc_fwd_data_i   (rq_alloc_fwd_data),
       .alloc_zero_i       (rq_alloc_zero),
+      .zero_pending_i     (zero_slot_valid || zero_mt_valid),
       .lp_upd_valid_i     (rq_lp_upd_valid),
       .lp_upd_idx_i       (rq_lp_upd_idx),
       .lp_upd_done_i      (rq_lp_upd_done),
@@ -1063,6 +1068,10 @@ module dz_l1_cache #(
       .evict_done_idx_i   (WaitBits'(ev_done_idx)),
       .lk_line_i          (rq_lk_line),
       .lk_hit_o           (rq_lk_hit),
+      .lp_lk_word_i       (rq_lp_lk_word),
+      .lp_lk_hit_o        (rq_lp_lk_hit),
+      .at_line_i          (lock_line),
+      .at_hit_o           (rq_at_hit),
       .free_count_o       (rq_free_count),
       .empty_o            ()
   );
@@ -1175,6 +1184,8 @@ module dz_l1_cache #(
       .mshr_lk_line_o     (mshr_lp_lk_line),
       .mshr_lk_hit_i      (mshr_lp_lk_hit),
       .mshr_lk_idx_i      (mshr_lp_lk_idx),
+      .rq_lk_word_o       (rq_lp_lk_word),
+      .rq_lk_hit_i        (rq_lp_lk_hit),
       .tag_rd_tag_i       (lt_rd_tag),
       .tag_rd_state_i     (lt_rd_state),
       .tag_rd_ue_i        (lt_rd_ue),
@@ -1239,7 +1250,6 @@ module dz_l1_cache #(
   logic        [ LineAddr-1:0] resv_line;
   logic                        resv_clear;
   logic                        lock_valid;
-  logic        [ LineAddr-1:0] lock_line;
   logic                        window_valid;
   logic        [ LineAddr-1:0] window_line;
   logic                        window_held;
@@ -1265,6 +1275,7 @@ module dz_l1_cache #(
       .busy_o           (at_busy),
       .smb_empty_i      (smb_empty),
       .stores_done_i    (stores_done),
+      .older_load_i     (rq_at_hit),
       .store_error_i    (store_error_open),
       .store_error_take_o(store_error_take),
       .drain_all_o      (at_drain_all),

@@ -55,6 +55,7 @@ module dz_pipe_l2_main_decide #(
     input logic [LineAddr-1:0] s3_victim_line_i,
     input logic s4_victim_i,
     input logic [LineAddr-1:0] s4_victim_line_i,
+    input logic s3_cbo_start_i,
     // Decision
     output decision_t s2_dec_o,
     output logic [EvictBits-1:0] s2_ev_idx_o,
@@ -102,6 +103,12 @@ module dz_pipe_l2_main_decide #(
     input dz_pkg::dz_state_e ev_lk_state_i,
     input logic ev_lk_committed_i,
     input logic [EvictCount-1:0] ev_free_count_i,
+    input logic [Cfg.evict_entries-1:0] ev_keep_i,  // WriteClean entries, line kept here
+    input logic [Cfg.evict_entries-1:0][LineAddr-1:0] ev_line_i,
+    input logic evict_notify_i,
+    // Open inner-port CBO
+    input logic cbo_busy_i,
+    input logic [LineAddr-1:0] cbo_line_i,
     // ACE master RACK
     output logic [LineAddr-1:0] rack_pend_line_o,
     input logic rack_pend_hit_i
@@ -148,6 +155,7 @@ module dz_pipe_l2_main_decide #(
   logic      [EvictBits-1:0] s2_ev_idx_q;
   dz_state_e                 s2_ev_state_q;
   logic                      s2_ev_committed_q;
+  logic                      s2_ev_keep_q;
   logic                      s2_rack_hit_q;
   logic                      s2_prb_hit_q;
   logic      [ProbeBits-1:0] s2_prb_idx_q;
@@ -180,6 +188,7 @@ module dz_pipe_l2_main_decide #(
       s2_ev_idx_q        <= '0;
       s2_ev_state_q      <= DZ_STATE_I;
       s2_ev_committed_q  <= 1'b0;
+      s2_ev_keep_q       <= 1'b0;
       s2_rack_hit_q      <= 1'b0;
       s2_prb_hit_q       <= 1'b0;
       s2_prb_idx_q       <= '0;
@@ -202,6 +211,7 @@ module dz_pipe_l2_main_decide #(
       s2_ev_idx_q        <= ev_lk_idx_i;
       s2_ev_state_q      <= ev_lk_state_i;
       s2_ev_committed_q  <= ev_lk_committed_i;
+      s2_ev_keep_q       <= ev_keep_i[ev_lk_idx_i];
       s2_rack_hit_q      <= rack_pend_hit_i;
       s2_prb_hit_q       <= prb_lk_hit_i;
       s2_prb_idx_q       <= prb_lk_idx_i;
@@ -333,6 +343,8 @@ module dz_pipe_l2_main_decide #(
   logic      [TreeBits-1:0] s2_plru_next;
   logic      [ WayBits-1:0] s2_touch_way;
 
+  logic [Ways-1:0] s2_write_busy;
+
   always_comb begin
     for (int unsigned way = 0; way < Ways; way++) begin
       s2_probe_busy[way] = 1'b0;
@@ -340,9 +352,15 @@ module dz_pipe_l2_main_decide #(
         s2_probe_busy[way] |= prb_ent_valid_i[entry] &&
                               (prb_ent_line_i[entry] == {s2_tags[way], s2_set});
       end
+      // A line under a WriteClean or a CBO's broadcast is no victim, so that its write-back
+      // never overlaps another transaction of the line
+      s2_write_busy[way] = cbo_busy_i && (cbo_line_i == {s2_tags[way], s2_set});
+      for (int unsigned entry = 0; entry < Cfg.evict_entries; entry++) begin
+        s2_write_busy[way] |= ev_keep_i[entry] && (ev_line_i[entry] == {s2_tags[way], s2_set});
+      end
       s2_avail[way]  = !s2_rsv_q[way] && (s2_states[way] != DZ_STATE_PD) &&
                        (s2_states[way] != DZ_STATE_PT) && !s2_ue[way] &&
-                       !s2_probe_busy[way];
+                       !s2_probe_busy[way] && !s2_write_busy[way];
       s2_unheld[way] = s2_avail[way] &&
                        ((s2_states[way] == DZ_STATE_I) || (s2_dirs[way][Ports-1:0] == '0));
     end
@@ -416,6 +434,9 @@ module dz_pipe_l2_main_decide #(
       DZ_ACQ_GET_UNIQUE: return DZ_DIR_GET_UNIQUE;
       DZ_ACQ_UPGRADE:    return DZ_DIR_UPGRADE;
       DZ_ACQ_ZERO:       return DZ_DIR_ZERO;
+      DZ_ACQ_CLEAN:      return DZ_DIR_CLEAN;
+      DZ_ACQ_FLUSH:      return DZ_DIR_FLUSH;
+      DZ_ACQ_INVAL:      return DZ_DIR_FLUSH;
       default:           return DZ_DIR_NONE;
     endcase
   endfunction
@@ -478,6 +499,16 @@ module dz_pipe_l2_main_decide #(
     end
     return next;
   endfunction
+
+  // Cache-block operations of the inner port
+  logic s2_cbo;
+  logic s2_cbo_flush;
+  logic s2_cbo_write;  // an eviction entry is written
+
+  assign s2_cbo       = (s2_op_i.acq_op == DZ_ACQ_CLEAN) || (s2_op_i.acq_op == DZ_ACQ_FLUSH) ||
+                        (s2_op_i.acq_op == DZ_ACQ_INVAL);
+  assign s2_cbo_flush = s2_op_i.acq_op != DZ_ACQ_CLEAN;
+  assign s2_cbo_write = dz_state_dirty(s2_hit_state) || (s2_cbo_flush && evict_notify_i);
 
   // STAGE 2: DECISION
   decision_t s2_dec;
@@ -605,6 +636,7 @@ module dz_pipe_l2_main_decide #(
       .prb_ready_i      (prb_ready_i),
       .ev_hit_i         (s2_ev_hit_q),
       .ev_committed_i   (s2_ev_committed_q),
+      .ev_keep_i        (s2_ev_keep_q),
       .ev_state_i       (s2_ev_state_q),
       .rack_hit_i       (s2_rack_hit_q),
       .mshr_hit_i       (s2_mshr_hit_q),
@@ -702,13 +734,7 @@ module dz_pipe_l2_main_decide #(
 
       OP_ACQ: begin
         s2_dec.rq_done = 1'b0;
-        if (s2_dir_req == DZ_DIR_NONE) begin
-          // Uncached accesses and cache-block operations are not served by this pipe yet
-          s2_dec.rq_done = 1'b1;
-          s2_dec.grant   = 1'b1;
-          s2_dec.gnt_op  = (s2_op_i.acq_op == DZ_ACQ_UC_READ) ? DZ_GNT_UDATA : DZ_GNT_ACK;
-          s2_dec.gnt_err = DZ_ERR_BUS;
-        end else if (s2_collide_q) begin
+        if (s2_collide_q) begin
           s2_dec.retry = 1'b1;
         end else if (s2_prb_hit_q) begin
           s2_dec.rq_cond = CondProbe;
@@ -719,6 +745,44 @@ module dz_pipe_l2_main_decide #(
         end else if (s2_mshr_hit_q) begin
           s2_dec.rq_cond = DZ_RQ_MSHR;
           s2_dec.rq_wait = WaitBits'(s2_mshr_idx_q);
+        end else if (cbo_busy_i && (cbo_line_i == s2_op_i.line)) begin
+          // The CBO's write or broadcast of the line is still open on ACE
+          s2_dec.retry = 1'b1;
+        end else if (s2_cbo) begin
+          // One CBO at a time; the probes of the L1s come first and bring their data in
+          if (cbo_busy_i || s3_cbo_start_i) begin
+            s2_dec.retry = 1'b1;
+          end else if (s2_hit && (s2_hit_state == DZ_STATE_PD)) begin
+            s2_dec.rq_done = 1'b1;
+            s2_dec.grant   = 1'b1;
+            s2_dec.gnt_op  = DZ_GNT_ACK;
+            s2_dec.gnt_err = DZ_ERR_ECC;
+          end else if (s2_hit && (s2_dir_probe != '0)) begin
+            s2_dec = probe_then_wait(s2_dec, s2_hit_way, s2_dir_probe, s2_dir_probe_op);
+          end else if (s2_hit && s2_cbo_write && !s2_ev_free) begin
+            s2_dec.rq_cond = CondWay;
+          end else if (s2_hit) begin
+            // Clean writes a dirty line back and keeps it clean here; Flush and Inval drop it
+            s2_dec.rq_done      = 1'b1;
+            s2_dec.tag_wr       = 1'b1;
+            s2_dec.tag_way      = s2_hit_way;
+            s2_dec.tag_state    = s2_cbo_flush ? DZ_STATE_I :
+                                  dz_state_unique(s2_hit_state) ? DZ_STATE_UC : DZ_STATE_SC;
+            s2_dec.tag_dir      = s2_cbo_flush ? '0 : s2_dir_next;
+            s2_dec.victim       = s2_cbo_flush || dz_state_dirty(s2_hit_state);
+            s2_dec.victim_state = s2_hit_state;
+            s2_dec.victim_clean = !s2_cbo_flush;
+            s2_dec.data_rd      = s2_dec.victim;
+            s2_dec.data_way     = s2_hit_way;
+            s2_dec.cbo_start    = 1'b1;
+            s2_dec.cbo_write    = s2_cbo_write;
+            s2_dec.cbo_bcast    = !dz_state_unique(s2_hit_state);
+          end else begin
+            // Not held here, but other caches may hold it
+            s2_dec.rq_done   = 1'b1;
+            s2_dec.cbo_start = 1'b1;
+            s2_dec.cbo_bcast = 1'b1;
+          end
         end else if (s2_hit) begin
           if (s2_dir_wait) begin
             // The L1's Put of this line is still on its way
@@ -793,8 +857,7 @@ module dz_pipe_l2_main_decide #(
 
     // An acquire or snoop that misses in a set with an uncorrectable tag entry waits for the
     // repair of that way, because the way may hold its line. A correctable entry is repaired.
-    if (s2_ue_any && !s2_hit && ((s2_op_i.kind == OP_ACQ) || (s2_op_i.kind == OP_SNOOP)) &&
-        !((s2_op_i.kind == OP_ACQ) && (s2_dir_req == DZ_DIR_NONE))) begin
+    if (s2_ue_any && !s2_hit && ((s2_op_i.kind == OP_ACQ) || (s2_op_i.kind == OP_SNOOP))) begin
       s2_dec            = '0;
       s2_dec.retry      = 1'b1;
       s2_dec.rq_cond    = DZ_RQ_READY;
@@ -822,6 +885,10 @@ module dz_pipe_l2_main_decide #(
                    s2_valid_i && (s2_op_i.kind == OP_INSTALL) && !s2_op_i.inst_err |->
                    s2_dir_probe == '0)
   else $error("dz_pipe_l2_main_decide: install that would need probes");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   s2_valid_i && (s2_op_i.kind == OP_ACQ) |-> s2_dir_req != DZ_DIR_NONE)
+  else $error("dz_pipe_l2_main_decide: uncached acquire in the main pipe");
 `endif
 
 endmodule

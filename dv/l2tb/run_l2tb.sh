@@ -50,15 +50,23 @@ sources=(rtl dv/model dv/ace dv/agents dv/tb/dz_tb_inject.sv dv/l2tb)
     echo "building $obj"
     rm -f "$obj/args" "$obj/stamp"
     touch "$obj/stamp.next"
-    start=$(date +%s)
+    # CPU-time budget, with four times it in wall time against a hang (as in run_top.sh)
     budget=${DZ_BUILD_MINUTES:-12}
-    timeout --kill-after=30 "${budget}m" verilator "${args[@]}" >"$obj/build.log" 2>&1 || {
+    TIMEFORMAT='%U %S'
+    { time timeout --kill-after=30 "$((budget * 4))m" verilator "${args[@]}" \
+        >"$obj/build.log" 2>&1; } 2>"$obj/build.cpu" || {
       tail -40 "$obj/build.log"
       echo "${args[*]}" >"$obj/failed"
-      echo "FAIL build of the L2 testbench for build $build with $l2s L2s (failed or over ${budget} minutes)"
+      echo "FAIL build of the L2 testbench for build $build with $l2s L2s (failed or over $((budget * 4)) minutes of wall time)"
       exit 1
     }
-    echo "build took $(( $(date +%s) - start )) s"
+    cpu=$(awk '{ printf "%d", $1 + $2 }' "$obj/build.cpu")
+    echo "build used $cpu s of CPU time"
+    if [ "$cpu" -gt $((budget * 60)) ]; then
+      echo "${args[*]}" >"$obj/failed"
+      echo "FAIL build of the L2 testbench for build $build with $l2s L2s used $cpu s of CPU time, over the ${budget}-minute budget"
+      exit 1
+    fi
     rm -f "$obj/failed"
     echo "${args[*]}" >"$obj/args"
     mv "$obj/stamp.next" "$obj/stamp"

@@ -58,14 +58,25 @@ args=(--binary --timing --assert
     echo "building $obj"
     rm -f "$obj/args" "$obj/stamp"
     touch "$obj/stamp.next"
-    # A build that runs past the budget is a failure, so one slow configuration can't stall the suite
+    # The budget is CPU time of the whole build (Verilator, make and the compilers), so it
+    # does not depend on what else the machine runs. Four times the budget in wall time
+    # stops a build that hangs.
     budget=${DZ_BUILD_MINUTES:-12}
-    timeout --kill-after=30 "${budget}m" verilator "${jobs[@]}" "${args[@]}" >"$obj/build.log" 2>&1 || {
+    TIMEFORMAT='%U %S'
+    { time timeout --kill-after=30 "$((budget * 4))m" verilator "${jobs[@]}" "${args[@]}" \
+        >"$obj/build.log" 2>&1; } 2>"$obj/build.cpu" || {
       tail -40 "$obj/build.log"
       echo "${args[*]}" >"$obj/failed"
-      echo "FAIL build of the testbench for build $build with $caches caches (failed or over ${budget} minutes)"
+      echo "FAIL build of the testbench for build $build with $caches caches (failed or over $((budget * 4)) minutes of wall time)"
       exit 1
     }
+    cpu=$(awk '{ printf "%d", $1 + $2 }' "$obj/build.cpu")
+    echo "build used $cpu s of CPU time"
+    if [ "$cpu" -gt $((budget * 60)) ]; then
+      echo "${args[*]}" >"$obj/failed"
+      echo "FAIL build of the testbench for build $build with $caches caches used $cpu s of CPU time, over the ${budget}-minute budget"
+      exit 1
+    fi
     rm -f "$obj/failed"
     echo "${args[*]}" >"$obj/args"
     mv "$obj/stamp.next" "$obj/stamp"

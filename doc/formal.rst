@@ -207,6 +207,7 @@ The harness uses ``DzCornerTiny`` with 4 replay entries (2 MSHRs, 2 eviction ent
 - A new waiting load registers only while ``free_count_o`` is not zero, with any wait condition except BUSY.
 - An issue handshake only while the queue offers one. Each pipe returns one result for every request it took, 2 (load pipe) or 3 (main pipe) cycles after the issue at the earliest, with any new condition or done.
 - MSHR frees, eviction completions and the any-MSHR wake-up are free.
+- Each new request carries one of four core-word addresses, so loads of one word and of different words meet.
 
 The tracked request has a tag that no other live request carries. Its entry is read from the queue's free-entry choice.
 
@@ -231,7 +232,7 @@ The tracked request has a tag that no other live request carries. Its entry is r
 
 The proof is unbounded by 8-step k-induction. The checker module reads the queue's entry registers through its ``bind`` connections, because the wake-up rule is about the entry's sleeping state.
 
-The issue choice is lowest entry first. A short search (a cover with 24 steps, not part of ``make formal``) found a trace in which a ready request was passed over in 12 consecutive cycles in which the load pipe took an issue, because three lower entries kept coming back with a ready result. Nothing in the specification bounds this wait, so it is recorded as an open question rather than a failed proof.
+Each pipe chooses among the ready entries round robin, and a load is not ready while an older load of its core word waits. The harness counts the issues of other entries to a pipe while the tracked request is ready for it, and the any-MSHR wake-ups of other waiters while it waits for one, and proves that neither count reaches the number of entries (``lp_wait_bounded``, ``mp_wait_bounded``, ``any_wait_bounded``, with the arbiter turn kept in ``*_budget_kept``). The cover ``tracked_passed`` reaches the bound of three passes.
 
 Results
 =======
@@ -290,7 +291,6 @@ Measured by ``make formal`` (tasks run one after another) on the development mac
 Not covered
 ===========
 
-- The replay queue has no bound on how long a ready request can be passed over (see above).
 - The harnesses check control and ordering. Data values are followed only through the FIFO. CD data, W data and fill data are checked by the unit testbenches.
 - The MSHR file's install state (from the transaction and RRESP) and the snoop unit's DVM sideband payload are left to the unit testbenches.
 - The rules on the environment are those of the neighbouring units as the unit contract states them. They are not proved against the main pipe, which is checked at the top level.

@@ -53,13 +53,14 @@ What works today, in the L1 variant, as exercised by the tests in `dv/`:
 - NC and device accesses with per-ID ordering, exclusives and wide-access splitting.
 - SECDED on tags and data with bank write queues. Errors found by the load pipe, the main pipe or the scrubber are repaired by a main-pipe operation: corrected words and tags are written back, a clean line with an uncorrectable word is invalidated and fetched again, a dirty one is kept poisoned, and each event is logged with its class, source, address and syndrome and raises the interrupt.
 - The APB register block, with the whole-cache flush by set and way.
+- A stride prefetcher with several streams, trained on demand misses, as the lowest main-pipe source. It keeps a reserve of MSHRs for demand misses and drops a prefetch that cannot proceed.
 - The default and the L1 corner builds run the random suite, short runs and runs of 20,000 core operations, with the failures listed in the known issues.
 
-The L2 variant runs GetShared, GetUnique and Upgrade, Puts, L2 victims and ACE snoops. A snoop probes the L1s in the cycle after its AC handshake, in parallel with the lookup, and probes again an L1 granted the line since. A freed MSHR wakes one waiting acquire. Tag and data errors are repaired by a main-pipe operation that the accesses and the background scrubber post, and each is logged with its class, source, address and syndrome. The whole-cache flush by set and way probes the L1s first. CBOs and NC accesses from the inner port and the prefetcher are not built in the L2 yet, and the flush with INVALIDATE 0 writes dirty lines back and invalidates them instead of keeping them. Open failures and missing features are listed in `doc/known_issues.rst`.
+The L2 variant runs GetShared, GetUnique and Upgrade, Puts, L2 victims and ACE snoops. A snoop probes the L1s in the cycle after its AC handshake, in parallel with the lookup, and probes again an L1 granted the line since. A freed MSHR wakes one waiting acquire. Tag and data errors are repaired by a main-pipe operation that the accesses and the background scrubber post, and each is logged with its class, source, address and syndrome. The whole-cache flush by set and way probes the L1s first. CBOs from the inner port probe the L1s first and then write the line back and issue CleanShared or CleanInvalid. NC and device accesses from the inner port go through the ACE bypass with per-ID order and exclusives. The prefetcher is not connected in the L2, and the flush with INVALIDATE 0 writes dirty lines back and invalidates them instead of keeping them. Open failures and missing features are listed in `doc/known_issues.rst`.
 
 ## Measured results
 
-Every figure below was printed by its test in `make test` at the default build of its variant.
+Every figure below was printed by the make target in its row, at the default build of its variant.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -72,10 +73,12 @@ Every figure below was printed by its test in `make test` at the default build o
 | CR latency after AC, saturating inner-port traffic (L2) | 32 cycles | 42 cycles (missed) | `make test` (`l2tb_snoop_busy_b1`) |
 | injected single-bit errors corrected with no data difference (L1) | every one | met: 99 injected (77 data, 22 tag), 53 read while in error, no data difference | `make test` (`feat_ecc_rand_single`) |
 | injected double-bit errors reported, none returned as good data (L1) | every one | none returned as good: 27 injected (20 data, 7 tag in one copy), 17 read in error, reported as UE_DATA 3, UE_TAG 6 and POISON 90 with the interrupt in all 4 caches, 22 ECC error responses, 5 lines left poisoned. 10 of the 11 data flips read in error have a report in their set; the backdoor cannot tell whether the other was in a way holding a line | `make test` (`feat_ecc_rand_double`) |
-| worst setup slack at 2.5 ns, L1 default, slow corner, after synthesis (no wires) | 0 ps or better | +148 ps on RTL before the last main-pipe changes; the RTL as merged is not synthesized | `make synth` |
-| worst hold slack, fast corner, ideal clock | 0 ps or better | +30.8 ps on the same run | `make synth` |
+| strided load stream, 48 dependent loads 128 bytes apart, 60-cycle reads | no target | 4,128 cycles with prefetching off, 2,752 on | `make test` (`feat_pf_stream`) |
+| worst setup slack at 2.5 ns, L1 default, slow corner, after synthesis (no wires) | 0 ps or better | +160.8 ps (259,394 cells) on RTL of commit fa94b6f; later RTL changes are not synthesized as a whole | `make synth` |
+| worst hold slack, L1 default, fast corner, ideal clock | 0 ps or better | +30.8 ps on the same run | `make synth` |
+| worst setup slack at 2.5 ns, L2 default, slow corner, after synthesis (no wires) | 0 ps or better | -2,810.9 ps (345,939 cells) on RTL of commit 9a83027, mostly the unbuffered reset-sweep net; a 72.8 ps failure is in logic (missed) | `make synth` |
 
-The missed figures are in `doc/known_issues.rst`. The L2 default does not synthesize yet, and no block has been laid out.
+The missed figures are in `doc/known_issues.rst`. No block has been laid out. Global placement has been run for the bank write queue only (`doc/timing.rst`).
 
 ## Build and test
 
@@ -89,6 +92,6 @@ make ci
 - `make lint` runs Verilator `-Wall` and slang on every primitive and on both tops at every shipped build. Waivers, each with its reason, are in `rtl/lint/verilator.vlt`.
 - `make test` runs every test in `dv/**/tests.list` and prints `N passed, N failed`. Tests marked `known` are listed in `doc/known_issues.rst` and don't fail the run.
 - `make elab` reads each build with Yosys and fails on an unintended latch, a combinational loop, or an undriven or multiply driven net.
-- `make formal` runs the SymbiYosys proofs (`doc/formal.rst`) and `make mutants` the planted-fault runs (`doc/mutants.rst`). `make coverage` measures line and branch coverage, `make model` runs the rumur protocol models, and `make synth` and `make pnr` the OpenROAD flow on ASAP7. The L1 default build is about 227,000 cells, past 40,000, so `make pnr` lays the L1 out unit by unit at the default build from one configuration and constraint file (see `doc/timing.rst`). No block has been taken through the whole layout flow yet.
+- `make formal` runs the SymbiYosys proofs (`doc/formal.rst`) and `make mutants` the planted-fault runs (`doc/mutants.rst`). `make coverage` measures line and branch coverage, `make model` runs the rumur protocol models, and `make synth` and `make pnr` the OpenROAD flow on ASAP7. The L1 default build is about 259,000 cells, past 40,000, so `make pnr` lays the L1 out unit by unit at the default build from one configuration and constraint file (see `doc/timing.rst`). No block has been taken through the whole layout flow yet.
 
 The specification is `doc/interface.rst`. The design notes are in `doc/architecture.rst`, the review findings in `doc/design_review.rst`, and the verification plan in `doc/verification.rst`.

@@ -188,8 +188,8 @@ Rows 6, 15, 20 and 27 are in ``dz_pipe_main_decide`` and ``dz_amo_unit``, which 
 
 - Row 20 is killed by ``top_b2_rand_c2``, which stops on the tag array's assertion against a write with an empty way mask. It is in CI with that test.
 - Row 15 is killed by ``top_b2_rand_atomics_c2``, which stops on the testbench's cycle watchdog (no progress for 20,000 cycles). It is in CI with that test.
-- Row 27 survived ``top_b2_st_miss``, ``top_b2_snoop_matrix``, ``top_b2_rand_c2``, ``top_b2_rand_atomics_c2``, ``top_b2_long_busy``, ``top_b2_long_reset``, ``top_s4_lost_wakeup``, ``top_b2_m_late_free_wake`` and ten directed and feature tests. ``feat_flush_rand`` stops on the same tag array assertion with the fault, but at build 2 it also fails unchanged (the one-transaction-per-line assertion of the ACE master), and ``feat_flush`` does not run at build 2, so neither can catch it there. A build-0 run of ``feat_flush`` with the fault was not made. The row stays out of CI.
-- Row 6 survived the same build-2 tests and the random ``phantom``, ``busy`` and ``stores`` mixes. The row stays out of CI. Which operation the line serves was not looked up, because the tests are written from the specification alone.
+- Row 27 survived the build-2 tests. At build 0 it is killed by ``top_long_cbo`` (run with ``scripts/run_mutants.py --ids 27`` on a copy of the table naming that test), which stops on the tag array's assertion against a write with an empty way mask when a snoop meets a WriteClean entry of a line in a way other than 0. It is in CI with that test.
+- Row 6 survived the same build-2 tests and the random ``phantom``, ``busy`` and ``stores`` mixes. The row stays out of CI. The line sends the merge command of a store that meets a pending MSHR of its line (set the upgrade flag of a ReadShared, or merge into a ReadUnique). Read in the RTL, without it the store still waits on that MSHR, is woken by its fill and then finds the line Shared or Unique and proceeds, issuing the same ACE transaction a few cycles later. No test at the ports can tell the two apart except by timing, and the specification states no such timing, so the row is a candidate for an equivalence waiver, which needs an ``eqy`` or ``mcy`` proof that was not made.
 
 Row 17, in the flush walk of ``dz_maint_engine``, is in CI with ``maint_flush_b0``, whose unit test checks that a flush visits every set and way once, in order, and ends only after its writebacks. Rows 11 and 19, in ``dz_pipe_l2_main_decide``, wait for tests at the L2 top level. Each top-level row costs one testbench build in ``make mutants``.
 

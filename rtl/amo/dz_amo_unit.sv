@@ -368,9 +368,13 @@ module dz_amo_unit #(
   logic [        15:0] window_q;
   logic                snoop_waiting_q;
   logic                lr_done;
+  logic                lr_failed;
 
   assign lr_done = (state_q == StReadWait) && mp_rsp_valid_i && (mp_rsp_kind_i == DZ_SR_DONE) &&
                    (kind_q == DZ_AT_LR) && !mp_rsp_poison_i;
+
+  // An LR answered with an error sets no reservation and still ends the one it replaces
+  assign lr_failed = (state_q == StRespond) && (kind_q == DZ_AT_LR) && (err_q != DZ_ERR_NONE);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -385,7 +389,8 @@ module dz_amo_unit #(
       if (window_held_i) begin
         snoop_waiting_q <= 1'b1;
       end
-      if (resv_clear_i || byp_resv_clear_i || (store_error_take_o && (kind_q == DZ_AT_SC))) begin
+      if (resv_clear_i || byp_resv_clear_i || lr_failed ||
+          (store_error_take_o && (kind_q == DZ_AT_SC))) begin
         resv_valid_q    <= 1'b0;
         window_q        <= '0;
         snoop_waiting_q <= 1'b0;
@@ -441,6 +446,9 @@ module dz_amo_unit #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    (kind_q == DZ_AT_AMO) && !busy_o |-> !lock_valid_o)
   else $error("dz_amo_unit: line locked while idle");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lr_failed |=> !resv_valid_q)
+  else $error("dz_amo_unit: reservation kept past a failed LR");
 `endif
 
 endmodule

@@ -57,13 +57,15 @@ module tb_pipe_replay;
       .rst_ni            (rst_n),
       .alloc_valid_i     (alloc_valid),
       .alloc_tag_i       (alloc_tag),
-      .alloc_addr_i      ('0),
+      .alloc_addr_i      (PaBits'(alloc_tag) << 6),  // one line a live tag
       .alloc_size_i      ('0),
       .alloc_cond_i      (alloc_cond),
       .alloc_wait_idx_i  (alloc_wait),
       .alloc_main_i      (alloc_main),
       .alloc_fwd_mask_i  ('0),
       .alloc_fwd_data_i  ('0),
+      .alloc_zero_i      (1'b0),
+      .zero_pending_i    (1'b0),
       .lp_upd_valid_i    (lp_upd_valid),
       .lp_upd_idx_i      (lp_upd_idx),
       .lp_upd_done_i     (lp_upd_done),
@@ -100,6 +102,10 @@ module tb_pipe_replay;
       .evict_done_idx_i  (ev_idx),
       .lk_line_i         ('0),
       .lk_hit_o          (),
+      .at_line_i         ('0),
+      .at_hit_o          (),
+      .lp_lk_word_i      ('0),
+      .lp_lk_hit_o       (),
       .free_count_o      (free_count),
       .empty_o           (empty)
   );

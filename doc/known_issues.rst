@@ -17,10 +17,8 @@ Failing tests
      - in the last run, on the RTL before RACKs were put in R-last order, the load-order errors were gone but the run hung at cycle 151,220: a CBO_ZERO of core 0 (issued in cycle 103,862) was never answered although its MakeUnique completed and its line was installed UniqueDirty. It was not being retried for an older load of its line. Not traced further, and not rerun on the merged RTL
    * - ``top_long_errors``
      - a device load returns bytes that only a failed device SC of the same core wrote, so the failed SC's write reached memory (seed 1008, cycle 38,446 on the merged RTL: an LR of 0x901014 returns a byte of a failed SC). The test got past its earlier ACE checker stop when RACKs were put in R-last order, and this is the first failure after it. Not yet traced
-   * - ``top_b6_rand_c2``, ``top_b6_snoop_matrix``, ``top_b6_long_*``
-     - the testbench at build 6 (16 ways, 128-byte lines, 32 MSHRs) still does not compile within the 12-minute build budget on the shared development machine. The bank write queue lookup, the SECDED decoder and the RAM models' random fill no longer unroll per way and per bank, which took the generated C++ from 75 MB to 45 MB (build 0 generates 24 MB). Built with a 25-minute limit while the machine ran about 18 jobs on 8 cores, the build took 23 minutes of wall time, against 14.5 minutes for build 0 at the same time, and ``top_b6_rand_c2`` and ``top_b6_snoop_matrix`` then passed. With the 12-minute budget on the same loaded machine the build was stopped twice, the second time with the RAM backdoor of the testbench no longer inlined per RAM and the slow-path C++ compiled at -O0. The build has not been timed on a quiet machine, and the long tests have not been run at build 6
-   * - ``top_b7_long_mix``
-     - a load (or an LR) returned the zeros of a CBO_ZERO of the same core that was younger than the load. The CBO_ZERO now waits for older loads of its line in the replay queue, but this test has not been rerun at build 7 with that. Besides, the run stops on the one-transaction-per-line assertion of the ACE master: cache 1 issues an AR of line 0x104000 one cycle after the AW of the WriteBack that a CBO_INVAL of that line made, with no B yet (cycle 118,324). The AR's kind is not printed because the run stops first. Not yet traced
+   * - ``top_b7_long_errors``, ``top_b6_long_errors``
+     - an SC succeeds without a reservation (build 7, seed 7007, cycle 34,728, core 0, SC of 0x10000c; build 6, seed 6007, cycle 110,167, core 1, SC of 0x108098). ``top_b7_long_errors`` passed before the changes of this release (RACKs in R-last order, the eviction AW held behind an owed RACK, LR, AMO and SC held behind older loads of their line, the CBO_ZERO hold) and fails since, so it is a regression. Both runs have R and B errors on. Not yet traced
    * - ``top_b2_m_stranded_store``
      - at build 2 a fence after a store whose line was taken by a ReadUnique snoop just after its fill (the store had drained, the snoop took the data with PassDirty) is not answered within 4,000 cycles. At build 0 the same test passes. Not yet traced
    * - ``l2tb_snoop_idle_b1``
@@ -31,22 +29,19 @@ Failing tests
      - with CBOs and NC accesses in the mix, a load of an L1 returns the zeros of a Zero of the same L1 that is younger than the load (the signature of the L1 top's CBO_ZERO failures above), and at the end a byte written by two Zeros holds the older one. With other seeds (106 at build 1) an Upgrade is acknowledged without data to an L1 that no longer holds the line. Not yet traced. Seed 105 at build 1 also stops on the ACE master's assertion of one transaction per line: a CBO Clean is acknowledged when its CleanShared's R arrives, and the line, no longer held back as the CBO's, is chosen as a victim whose AW goes out before the RACK of that CleanShared, which waits in the RACK queue behind earlier reads
    * - ``l2tb_flush_keep_b1``
      - a whole-cache flush with INVALIDATE 0 must keep the lines it cleans, as the FLUSH register gives, so a later Get of a line the L2 held is a hit. The test passed in its last run, but it neither prints nor asserts how many lines its kept-line check found, so the pass may not have tested anything. It stays on the list until the check is shown to have run
-   * - ``l2tb_ecc_double_b1``
-     - all eight double-bit errors are reported (UE_DATA at the word's address, source 7), clean lines are fetched again and dirty ones stay poisoned. The test fails only on a CBO Clean of a poisoned line, which is answered ``DZ_ERR_BUS`` because inner-port CBOs are not built
    * - ``l2tb_ecc_double_rand_b1``
      - with double-bit flips under random traffic the inclusion check fails from cycle 3374 of seed 45: L1 1 keeps a Shared copy of line 0x240140 that L2 0 does not hold on ACE. In the trace, L2 0 held the line with L1 0 and L1 1 sharing it, a snoop from L2 1 took it with an error (L2 1's fill was answered ``DZ_ERR_BUS`` at cycle 3188), and an Upgrade from L1 1 was granted with ``DZ_ERR_ECC`` at cycle 3362, after which L1 1 kept its Shared copy. Whether the snoop answer of a line with an uncorrectable word, the repair that follows it, or the check's model of a line left with an error is wrong has not been decided
 
 Cover points not hit
 ====================
 
-In the last full ``make test``, builds 0, 2, 4 and 7 each hit 49 of the 66 cover points of the top-level testbench (``verification.rst``), summed over each build's tests. The same 17 were missed at every build:
+In the last full ``make test`` (one ``.ci/run`` in a fresh clone), build 0 hit 56 of the 66 cover points of the top-level testbench (``verification.rst``), builds 2 and 4 hit 49, and builds 6 and 7 hit 47, summed over each build's tests. Ten points were missed at every build, the seven ``snoop_<type>_on_poisoned`` points other than MakeInvalid were hit at build 0 only (the ECC feature tests run at build 0 alone), ``eviction_writes_all_busy`` was missed at builds 6 and 7, ``mshrs_all_busy`` at build 6 (32 MSHRs) and ``b_error_on_write`` at build 7:
 
 - ``snoop_MakeInvalid_on_poisoned``: a poisoned line answers MakeInvalid with WasUnique alone, as a line held Unique does, so the CR never singles out the poisoned state. ``feat_ecc_poison`` sends the snoop and checks that the line is discarded. The other seven ``snoop_<type>_on_poisoned`` points are hit by ``feat_ecc_poison`` since the checker and monitor model poisoned lines (a run at build 0 only, not a full ``make test``).
 - ``snoop_vs_read_before_rack``: our interconnect never snoops a line between the first R beat and the RACK of a read of it, as the specification requires of it. The cache's behaviour in that case is not tested.
 - ``snoop_ReadOnce_on_UC``, ``snoop_ReadClean_on_UC``, ``snoop_ReadNotSharedDirty_on_UC``, ``snoop_ReadShared_on_UC``, ``snoop_MakeInvalid_on_UC``, ``snoop_MakeInvalid_on_SC`` and ``snoop_CleanInvalid_on_SC``: these snoops get the same CR from UC as from UD, or from SC as from I, and the monitor never knows that a line is UC rather than UD (a store may have dirtied it) or SC rather than I (clean lines are dropped silently), so a CR never singles out these states. ``top_snoop_matrix`` sets up each state and checks each answer directly.
 - ``snoop_vs_eviction_before_awvalid``: the point counts a CR that matches only the line as it was before a write of the line whose AW handshake came after the AC. The specification (Snoops) now forbids that order, because a WriteBack, WriteClean or Evict of a line is not issued on AW while a snoop of that line waits for its CR handshake, so a snoop answered from an eviction entry always has its CR at the port before the entry's AW. The point cannot be hit as defined. A definition that the ports can reach (a snoop whose AC comes after the AR that evicted its line and before the line's AW, answered as held) needs the monitor to track which lines fill a set, and is not written. The eviction buffer's unit tests snoop entries before AWVALID directly.
 
-Build 6 does not build, so none of its points is hit.
 
 Not built or not measured
 =========================
@@ -79,8 +74,10 @@ Not built or not measured
 - Area: the snoop unit keeps one line of CD data per AC slot. With three line buffers, taken at dispatch, it is about 14,000 cells smaller. On the RTL with RACKs in R-last order, ``top_rand_c2`` (seed 102) passes with three buffers, as do 15 more seeds of the two-core random test and 6 of the four-core atomics test, so the SC that succeeded without its reservation was not seen again and its cause is still not known. The three buffers are not in the RTL, because with their snoop timing ``top_long_busy`` (a load returns the bytes of a younger store of its own core) and ``top_long_reset`` (a load returns a value newer than a later load saw) fail at build 0, the load-order failure classes listed above.
 - Synthesis: the L2 default build synthesizes (345,939 cells on 9a83027) but fails 2.5 ns before placement, worst setup slack -2,810.9 ps at WC (``doc/timing.rst``). Most of it is the unbuffered reset-sweep net to the tag macros, but an MSHR valid bit through the main pipe's arbitration, commit and snoop answer into the snoop line buffers fails by 72.8 ps in logic alone.
 - Layout: ``make pnr`` has not been run to completion for any block. The L1 default is about 259,000 cells, past the 40,000 at which units are laid out one by one. On the RTL of 4087157 only the bank write queue (+934 ps) and the main pipe were taken to global placement (``doc/timing.rst``), and the main pipe needs 12% utilization for its 5,484 pins. The MSHR file was routed earlier with no router DRC violations, but its post-route timing was not reported. Units that take type parameters need build wrappers before the flow can take them, and the data array (about 62,000 cells) must be split first.
-- CI time: one ``.ci/run`` took 51 minutes on the development machine with a second run beside it, against the aim of about half an hour. It has not been timed alone.
-- Line and branch coverage has not been measured (``make coverage`` was not run). Mutant rows 6, 11, 19 and 27 are held out of CI for want of a test that catches them (``doc/mutants.rst``).
+- CI time: one ``.ci/run`` in a fresh clone with an empty HOME took 22 minutes 16 seconds of wall clock on the 8-core development machine, with no other run beside it (lint, elab and formal about 5 minutes, then the mutants beside the tests, the tests 17 minutes). A machine with fewer cores takes longer in proportion.
+- Line and branch coverage has not been measured (``make coverage`` was not run), so the 90% coverage aim of the sign-off rules is not shown, and ``.ci/run`` does not run it. Mutant rows 6, 11 and 19 are held out of CI for want of a test that catches them (``doc/mutants.rst``). The draw put no row on the scrubber (``dz_data_scrub``), so it has no mutant row.
+- The MSHR retirement bound that the pipeline model checks has no top-level test, because an MSHR being freed is not seen at the ports. It is asserted in the MSHR file (the install frees or reissues its entry in its own stage 3), and that assertion runs in every simulation that includes the MSHR file.
+- The replay queue's same-word load order (a load waits for older loads of its core word) is checked at the top level only. The unit test and the proof harness give their requests different words or four words at random, and neither asserts the order itself.
 - The L1 and L2 tops repeat large wiring blocks (the instantiation of the shared units), and the L2 main pipe (``dz_pipe_l2_main_decide.sv``) repeats parts of the lookup of the L1 main pipe. A shared unit-wiring layer would remove most of it.
 - The L2 rumur model has one line, so the design-review case R7 (releases stuck behind acquires of other lines) is not model-checked, and it has no errors, reset, CBOs or uncached accesses (``doc/protocol_model.rst``).
 - The L2 testbench judges inclusion from the ports only. A clean line can leave an L2 without an ACE transaction, so an L1 that keeps a line its L2 dropped silently is seen only at the next snoop, writeback or grant of that line. It drives no DVM messages. Only the ECC and flush tests drive APB, and the random tests inject no array errors. The ECC tests find a line's way by matching its latest data in the data RAMs, and they take the data bits of each 72-bit code word to be its low 64 bits.

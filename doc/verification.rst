@@ -188,36 +188,36 @@ Test time
 
    * - Build
      - Caches
-     - Testbench build (``-j 2``)
+     - Testbench build, CPU time in the last ``.ci/run``
      - Long-test operations per second
      - Long tests
    * - 0
      - 4
-     - 7 to 14 minutes
+     - 446 s
      - 570 to 600
      - 9
    * - 2
      - 2
-     - 3 to 13 minutes
+     - 160 s
      - about 480
      - 6
    * - 4
      - 2
-     - 5 to 10 minutes
+     - 181 s
      - about 660
      - 6
    * - 6
      - 2
-     - stops at the 12-minute budget
-     - (does not build)
+     - 387 s
+     - (not counted)
      - 6
    * - 7
      - 2
-     - 14 minutes
+     - 301 s
      - about 730
      - 6
 
-A long test of 20,000 operations therefore takes 30 to 45 seconds once it runs to its end. Today almost every long test stops early at a known failure. The directed top-level tests take 0.2 to 3 seconds each. The builds dominate: build 6 alone holds one job for its 12-minute budget, so the runner starts it first, and the other four builds run beside it. A full ``make test`` has not been timed on its own. One run of ``.ci/run`` in a fresh clone took 51 minutes of wall clock on this machine with a second ``.ci/run`` beside it, of which ``make mutants`` took 14 minutes (18 in the run beside it), because the row caught by ``feat_replay_err`` builds a whole top-level testbench. That is past the half-hour aim, and the budget is not met until the run is measured without the second run.
+A long test of 20,000 operations takes 20 to 70 seconds once it runs to its end, and the directed top-level tests take 0.2 to 3 seconds each. A testbench build is judged by the CPU time it uses (Verilator, make and the compilers together), against a budget of 12 minutes, with four times that in wall time as a guard against a hang, so the verdict does not depend on the load of the machine. In the last ``.ci/run`` the top-level builds used 160 s (build 2) to 446 s (build 0) of CPU time, build 6 387 s. That run took 22 minutes 16 seconds in a fresh clone on the 8-core development machine with nothing else running: lint, elab and formal about 5 minutes, then ``make test`` (17 minutes) with ``make mutants`` beside it on half the cores (18 minutes). The longest chains are the build-0 testbench build followed by its longest tests, and the L2 flush tests (6 minutes each).
 
 Cover points
 ============

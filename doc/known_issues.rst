@@ -24,7 +24,7 @@ Failing tests
    * - ``l2tb_snoop_idle_b1``
      - a snoop to a line that is dirty in the L2 and in no L1 (after a PutDirty) is answered 9 cycles after AC against 8, for every snoop type. Lines held clean by the L2 alone, or by an L1, are answered within 8. The PutDirty that sets the case up is still in main-pipe stage 1 or 2 at the AC handshake, and the snoop's early probes are held back from any line with an operation in those stages, so they leave a cycle later from the probe table. Letting early probes pass a Put gave 8 cycles in this test, but random runs at build 5 (seeds 502 and 503) then stopped on a second ACE transaction to one line, so that change was taken back
    * - ``l2tb_snoop_busy_b1``
-     - under saturating inner-port traffic the worst CR comes 42 cycles after AC against 32 (59 in an earlier run), with the L1s answering probes within 3 cycles when no Put is queued ahead of the answer. Traced at seed 13, the worst case is a ReadShared of a line that one L1 holds Unique: its early probe job is not opened, it meets another probe job of the line in stage 2 and is parked, its retry reaches stage 2 again 13 cycles later, its probe to the L1 leaves 8 cycles after that decision (not separated: an unacknowledged grant of the line to that L1 or a busy probe channel), and the CR follows the L1's data by 9 cycles because the data must first be merged into the line by a main-pipe operation, which may enter only when stages 1 to 3 hold no other data write
+     - under saturating inner-port traffic the worst CR comes 49 cycles after AC against 32 in the last full run (42 and 59 in earlier runs), with the L1s answering probes within 3 cycles when no Put is queued ahead of the answer. Traced at seed 13, the worst case is a ReadShared of a line that one L1 holds Unique: its early probe job is not opened, it meets another probe job of the line in stage 2 and is parked, its retry reaches stage 2 again 13 cycles later, its probe to the L1 leaves 8 cycles after that decision (not separated: an unacknowledged grant of the line to that L1 or a busy probe channel), and the CR follows the L1's data by 9 cycles because the data must first be merged into the line by a main-pipe operation, which may enter only when stages 1 to 3 hold no other data write
    * - ``l2tb_rand_full_b1_s105``, ``l2tb_rand_full_b5_s505``
      - with CBOs and NC accesses in the mix, a load of an L1 returns the zeros of a Zero of the same L1 that is younger than the load (the signature of the L1 top's CBO_ZERO failures above), and at the end a byte written by two Zeros holds the older one. With other seeds (106 at build 1) an Upgrade is acknowledged without data to an L1 that no longer holds the line. Not yet traced. Seed 105 at build 1 also stops on the ACE master's assertion of one transaction per line: a CBO Clean is acknowledged when its CleanShared's R arrives, and the line, no longer held back as the CBO's, is chosen as a victim whose AW goes out before the RACK of that CleanShared, which waits in the RACK queue behind earlier reads
    * - ``l2tb_flush_keep_b1``

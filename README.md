@@ -70,10 +70,12 @@ Every figure below was printed by the make target in its row, at the default bui
 | CR latency after AC, core idle / saturated (L1) | 8 / 32 cycles | 7 / 21 cycles | `make test` (`top_snoop_idle`, `top_snoop_busy`) |
 | L2 hit latency | 9 cycles | 9 cycles | `make test` (`l2tb_hit_b1`) |
 | CR latency after AC, inner side idle (L2), L1 answering probes in 3 cycles | 8 cycles | 8 cycles for lines an L1 holds, 9 for a line dirty in the L2 alone (missed) | `make test` (`l2tb_r10_snoop_probe_b1`, `l2tb_snoop_idle_b1`) |
-| CR latency after AC, saturating inner-port traffic (L2) | 32 cycles | 42 cycles (missed) | `make test` (`l2tb_snoop_busy_b1`) |
-| injected single-bit errors corrected with no data difference (L1) | every one | met: 99 injected (77 data, 22 tag), 53 read while in error, no data difference | `make test` (`feat_ecc_rand_single`) |
-| injected double-bit errors reported, none returned as good data (L1) | every one | none returned as good: 27 injected (20 data, 7 tag in one copy), 17 read in error, reported as UE_DATA 3, UE_TAG 6 and POISON 90 with the interrupt in all 4 caches, 22 ECC error responses, 5 lines left poisoned. 10 of the 11 data flips read in error have a report in their set; the backdoor cannot tell whether the other was in a way holding a line | `make test` (`feat_ecc_rand_double`) |
+| CR latency after AC, saturating inner-port traffic (L2) | 32 cycles | 49 cycles (missed) | `make test` (`l2tb_snoop_busy_b1`) |
+| injected single-bit errors corrected with no data difference (L1) | every one | met: 98 injected (76 data, 22 tag), 57 read while in error, no data difference | `make test` (`feat_ecc_rand_single`) |
+| injected double-bit errors reported, none returned as good data (L1) | every one | none returned as good: 27 injected (20 data, 7 tag in one copy), 14 read while in error, logged as UE_DATA 3, UE_TAG 4 and POISON 28 with 17 more counted in OVERFLOW while the log was full, the interrupt raised in all 4 caches, 2 lines left poisoned. 5 of the 10 data flips read in error have a logged address in their set; the others fell while the log held an earlier error | `make test` (`feat_ecc_rand_double`) |
 | strided load stream, 48 dependent loads 128 bytes apart, 60-cycle reads | no target | 4,128 cycles with prefetching off, 2,752 on | `make test` (`feat_pf_stream`) |
+| injected single-bit errors corrected with no data difference (L2) | every one | met: 172 injected (134 data, 38 tag), 96 read while in error, no data difference | `make test` (`l2tb_ecc_single_b1`) |
+| injected double-bit errors reported (L2, directed) | every one | met: 8 injected, 8 reported | `make test` (`l2tb_ecc_double_b1`) |
 | worst setup slack at 2.5 ns, L1 default, slow corner, after synthesis (no wires) | 0 ps or better | +160.8 ps (259,394 cells) on RTL of commit fa94b6f; later RTL changes are not synthesized as a whole | `make synth` |
 | worst hold slack, L1 default, fast corner, ideal clock | 0 ps or better | +30.8 ps on the same run | `make synth` |
 | worst setup slack at 2.5 ns, L2 default, slow corner, after synthesis (no wires) | 0 ps or better | -2,810.9 ps (345,939 cells) on RTL of commit 9a83027, mostly the unbuffered reset-sweep net; a 72.8 ps failure is in logic (missed) | `make synth` |

@@ -298,7 +298,7 @@ Rules of the core port:
 Atomics
 -------
 
-LR returns data like a load and sets a reservation on its line. It first makes the line Unique (ReadUnique on a miss, CleanUnique when held Shared). SC succeeds when the reservation is live for the same line and the line is still Unique, and then writes the data. An LR whose line fill fails is answered with ``DZ_ERR_BUS`` and sets no reservation. The reservation is cleared by any SC (an NC or device SC included), by an LR to another line, by a snoop that takes the line away from Unique, and by an eviction of the line.
+LR returns data like a load and sets a reservation on its line. It first makes the line Unique (ReadUnique on a miss, CleanUnique when held Shared). SC succeeds when the reservation is live for the same line and the line is still Unique, and then writes the data. An LR answered with an error (``DZ_ERR_BUS`` when its line fill fails, or ``DZ_ERR_ECC``) sets no reservation and clears any reservation that was live. The reservation is also cleared by any SC (an NC or device SC included), by an LR to another line, by a snoop that takes the line away from Unique, and by an eviction of the line.
 
 To let an LR/SC sequence complete, a snoop that would clear a live reservation is held for up to one LR window (register ``LR_WINDOW``, 16 cycles after reset) counted from the LR's response. A window that is running is never restarted, and no new window opens while a snoop to that line is waiting. A held snoop therefore waits at most one window.
 

@@ -72,7 +72,7 @@ Not built or not measured
 - Area: the snoop unit keeps one line of CD data per AC slot. With three line buffers, taken at dispatch, it is about 14,000 cells smaller. On the RTL with RACKs in R-last order, ``top_rand_c2`` (seed 102) passes with three buffers, as do 15 more seeds of the two-core random test and 6 of the four-core atomics test, so the SC that succeeded without its reservation was not seen again and its cause is still not known. The three buffers are not in the RTL, because with their snoop timing ``top_long_busy`` (a load returns the bytes of a younger store of its own core) and ``top_long_reset`` (a load returns a value newer than a later load saw) fail at build 0, the load-order failure classes listed above.
 - Synthesis: the L2 default build synthesizes (345,939 cells on 9a83027) but fails 2.5 ns before placement, worst setup slack -2,810.9 ps at WC (``doc/timing.rst``). Most of it is the unbuffered reset-sweep net to the tag macros, but an MSHR valid bit through the main pipe's arbitration, commit and snoop answer into the snoop line buffers fails by 72.8 ps in logic alone.
 - Layout: ``make pnr`` has not been run to completion for any block. The L1 default is about 259,000 cells, past the 40,000 at which units are laid out one by one. On the RTL of 4087157 only the bank write queue (+934 ps) and the main pipe were taken to global placement (``doc/timing.rst``), and the main pipe needs 12% utilization for its 5,484 pins. The MSHR file was routed earlier with no router DRC violations, but its post-route timing was not reported. Units that take type parameters need build wrappers before the flow can take them, and the data array (about 62,000 cells) must be split first.
-- CI time: one ``.ci/run`` in a fresh clone with an empty HOME took 22 minutes 16 seconds of wall clock on the 8-core development machine, with no other run beside it (lint, elab and formal about 5 minutes, then the mutants beside the tests, the tests 17 minutes). A machine with fewer cores takes longer in proportion.
+- CI time: one ``.ci/run`` in a fresh clone with an empty HOME took 22 minutes 16 seconds of wall clock on the 8-core development machine, with one hand-run mutant check beside it for its first ten minutes (lint, elab and formal about 5 minutes, then the mutants beside the tests, the tests 17 minutes). A machine with fewer cores takes longer in proportion.
 - Line and branch coverage has not been measured (``make coverage`` was not run), so the 90% coverage aim of the sign-off rules is not shown, and ``.ci/run`` does not run it. Mutant rows 6, 11 and 19 are held out of CI for want of a test that catches them (``doc/mutants.rst``). The draw put no row on the scrubber (``dz_data_scrub``), so it has no mutant row.
 - The MSHR retirement bound that the pipeline model checks has no top-level test, because an MSHR being freed is not seen at the ports. It is asserted in the MSHR file (the install frees or reissues its entry in its own stage 3), and that assertion runs in every simulation that includes the MSHR file.
 - The replay queue's same-word load order (a load waits for older loads of its core word) is checked at the top level only. The unit test and the proof harness give their requests different words or four words at random, and neither asserts the order itself.

@@ -217,7 +217,7 @@ Test time
      - about 730
      - 6
 
-A long test of 20,000 operations takes 20 to 70 seconds once it runs to its end, and the directed top-level tests take 0.2 to 3 seconds each. A testbench build is judged by the CPU time it uses (Verilator, make and the compilers together), against a budget of 12 minutes, with four times that in wall time as a guard against a hang, so the verdict does not depend on the load of the machine. In the last ``.ci/run`` the top-level builds used 160 s (build 2) to 446 s (build 0) of CPU time, build 6 387 s. That run took 22 minutes 16 seconds in a fresh clone on the 8-core development machine with nothing else running: lint, elab and formal about 5 minutes, then ``make test`` (17 minutes) with ``make mutants`` beside it on half the cores (18 minutes). The longest chains are the build-0 testbench build followed by its longest tests, and the L2 flush tests (6 minutes each).
+A long test of 20,000 operations takes 20 to 70 seconds once it runs to its end, and the directed top-level tests take 0.2 to 3 seconds each. A testbench build is judged by the CPU time it uses (Verilator, make and the compilers together), against a budget of 12 minutes, with four times that in wall time as a guard against a hang, so the verdict does not depend on the load of the machine. In the last ``.ci/run`` the top-level builds used 160 s (build 2) to 446 s (build 0) of CPU time, build 6 387 s. That run took 22 minutes 16 seconds in a fresh clone on the 8-core development machine, with one hand-run mutant check beside it for its first ten minutes: lint, elab and formal about 5 minutes, then ``make test`` (17 minutes) with ``make mutants`` beside it on half the cores (18 minutes). The longest chains are the build-0 testbench build followed by its longest tests, and the L2 flush tests (6 minutes each).
 
 Cover points
 ============

@@ -123,6 +123,7 @@ module dz_pipe_l2_main_decide #(
 
   localparam logic [2:0] CondProbe = DzL2CondProbe;
   localparam logic [2:0] CondWay = DzL2CondWay;
+  localparam logic [2:0] CondCbo = DzL2CondCbo;
 
   logic [SetBits-1:0] s1_set;
   logic [SetBits-1:0] s2_set;
@@ -747,11 +748,11 @@ module dz_pipe_l2_main_decide #(
           s2_dec.rq_wait = WaitBits'(s2_mshr_idx_q);
         end else if (cbo_busy_i && (cbo_line_i == s2_op_i.line)) begin
           // The CBO's write or broadcast of the line is still open on ACE
-          s2_dec.retry = 1'b1;
+          s2_dec.rq_cond = CondCbo;
         end else if (s2_cbo) begin
           // One CBO at a time; the probes of the L1s come first and bring their data in
           if (cbo_busy_i || s3_cbo_start_i) begin
-            s2_dec.retry = 1'b1;
+            s2_dec.rq_cond = CondCbo;
           end else if (s2_hit && (s2_hit_state == DZ_STATE_PD)) begin
             s2_dec.rq_done = 1'b1;
             s2_dec.grant   = 1'b1;

@@ -44,6 +44,13 @@ module dz_pipe_l2_main_snoop #(
   import dz_mshr_pkg::*;
   import dz_evict_pkg::*;
 
+  // A line held poisoned here stays while an L1 holds it, because the L1 keeps its Shared copy
+  // after the early probe of a ReadShared. That snoop is answered as a ReadClean.
+  logic [3:0] line_snoop;
+
+  assign line_snoop = ((snoop_i == AcSnoopReadShared) && dz_state_poisoned(hit_state_i) &&
+                       (hit_dir_i[Ports-1:0] != '0)) ? AcSnoopReadClean : snoop_i;
+
   // Snoop answers from the array and from an eviction entry
   logic [4:0] snp_cr;
   dz_state_e snp_state;
@@ -51,7 +58,7 @@ module dz_pipe_l2_main_snoop #(
   dz_state_e ev_next;
 
   dz_pipe_snoop_resp u_snoop_array (
-      .snoop_i(snoop_i),
+      .snoop_i(line_snoop),
       .state_i(hit_state_i),
       .cr_o   (snp_cr),
       .state_o(snp_state)
@@ -79,7 +86,7 @@ module dz_pipe_l2_main_snoop #(
   end
 
   dz_pipe_snoop_resp u_snoop_dirty (
-      .snoop_i(snoop_i),
+      .snoop_i(line_snoop),
       .state_i(hit_dirty),
       .cr_o   (snp_cr_dirty),
       .state_o(snp_state_dirty)

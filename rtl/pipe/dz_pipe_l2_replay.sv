@@ -47,6 +47,7 @@ module dz_pipe_l2_replay #(
     input logic probe_done_valid_i,
     input logic [ProbeBits-1:0] probe_done_idx_i,
     input logic [ProbeEntries-1:0] probe_valid_i,
+    input logic cbo_busy_i,  // a CBO is open
     output logic empty_o
 );
 
@@ -57,6 +58,7 @@ module dz_pipe_l2_replay #(
   // and a way of the set in an encoding of its own
   localparam logic [2:0] CondProbe = DZ_RQ_WAY;
   localparam logic [2:0] CondWay = 3'd6;
+  localparam logic [2:0] CondCbo = 3'd7;
 
   typedef enum logic [1:0] {
     ENT_FREE  = 2'd0,
@@ -200,6 +202,7 @@ module dz_pipe_l2_replay #(
         met = !probe_valid_i[ProbeBits'(index)] ||
               (probe_done_valid_i && (probe_done_idx_i == ProbeBits'(index)));
       end
+      CondCbo:        met = !cbo_busy_i;
       default:        met = 1'b1;
     endcase
     return met;

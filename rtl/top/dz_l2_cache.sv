@@ -1230,6 +1230,7 @@ module dz_l2_cache #(
       .probe_done_valid_i(pd_wake),
       .probe_done_idx_i  (pd_wake_idx),
       .probe_valid_i     (pt_ent_valid),
+      .cbo_busy_i        (cbo_busy),
       .empty_o           ()
   );
 

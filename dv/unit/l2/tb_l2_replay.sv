@@ -1,4 +1,4 @@
-// L2 acquire queue: free-MSHR wake-ups one at a time, passed on, and waits for a way of the set.
+// L2 acquire queue: free-MSHR wake-ups one at a time, passed on, waits for a way of the set and for the open CBO.
 `include "dz_typedef.svh"
 
 module tb_l2_replay #(
@@ -24,6 +24,7 @@ module tb_l2_replay #(
   localparam int unsigned ProbeBits = dz_log2(ProbeEntries);
   localparam int unsigned PipeDelay = 3;  // issue to outcome, as in the main pipe
   localparam logic [2:0] CondWay = 3'd6;
+  localparam logic [2:0] CondCbo = 3'd7;
   localparam int unsigned Waiters = 6;
 
   // CLOCK AND RESET
@@ -52,6 +53,7 @@ module tb_l2_replay #(
   logic                          mshr_avail;
   logic                          probe_done_valid;
   logic                          ev_done_valid;
+  logic                          cbo_busy;
 
   dz_pipe_l2_replay #(
       .Cfg         (Cfg),
@@ -85,6 +87,7 @@ module tb_l2_replay #(
       .probe_done_valid_i(probe_done_valid),
       .probe_done_idx_i  ('0),
       .probe_valid_i     ('1),
+      .cbo_busy_i        (cbo_busy),
       .empty_o           ()
   );
 
@@ -94,6 +97,7 @@ module tb_l2_replay #(
   typedef enum int {
     OUT_ANY_MSHR,
     OUT_WAY,
+    OUT_CBO,
     OUT_DONE
   } outcome_e;
 
@@ -139,6 +143,7 @@ module tb_l2_replay #(
       case (outcome[flight[0].tag])
         OUT_ANY_MSHR: upd_cond = DZ_RQ_ANY_MSHR;
         OUT_WAY:      upd_cond = CondWay;
+        OUT_CBO:      upd_cond = CondCbo;
         default:      upd_done = 1'b1;
       endcase
     end
@@ -186,6 +191,7 @@ module tb_l2_replay #(
     mshr_avail       = 1'b0;
     probe_done_valid = 1'b0;
     ev_done_valid    = 1'b0;
+    cbo_busy         = 1'b0;
     for (int unsigned tag = 0; tag < 64; tag++) begin
       issues[tag]  = 0;
       outcome[tag] = OUT_DONE;
@@ -262,6 +268,36 @@ module tb_l2_replay #(
     outcome[20] = OUT_DONE;
     settle(20);
     if (issues[20] != 2) fail($sformatf("way waiter lost a wake-up in flight: %0d issues", issues[20]));
+
+    // Waiters for the open CBO sleep until it ends, and one whose outcome arrives after the CBO
+    // has ended is issued again at once
+    cbo_busy = 1'b1;
+    for (int unsigned tag = 24; tag < 28; tag++) send(tag, OUT_CBO);
+    settle(30);
+    if (total_issues(24, 4) != 4) begin
+      fail($sformatf("CBO waiters: %0d issues while the CBO is open, expected 4",
+                     total_issues(24, 4)));
+    end
+    for (int unsigned tag = 24; tag < 28; tag++) outcome[tag] = OUT_DONE;
+    #0 cbo_busy = 1'b0;
+    settle(20);
+    if (total_issues(24, 4) != 8) begin
+      fail($sformatf("CBO waiters: %0d issues after the CBO ended, expected 8",
+                     total_issues(24, 4)));
+    end
+    cbo_busy = 1'b1;
+    outcome[28] = OUT_CBO;
+    acq[0] = '0;
+    acq[0].tag = Cfg.core_tag_bits'(28);
+    acq_valid[0] = 1'b1;
+    do @(posedge clk); while (!acq_ready[0]);
+    #0 acq_valid[0] = 1'b0;
+    @(posedge clk);
+    #0 cbo_busy = 1'b0;
+    settle(3);
+    outcome[28] = OUT_DONE;
+    settle(20);
+    if (issues[28] != 2) fail($sformatf("CBO waiter lost the CBO's end in flight: %0d issues", issues[28]));
 
     if (errors == 0) $display("PASS tb_l2_replay build %0d", Build);
     else $display("FAIL tb_l2_replay build %0d: %0d errors", Build, errors);

@@ -45,6 +45,7 @@ rtl/pipe/dz_pipe_l2_flush.sv
 rtl/pipe/dz_pipe_l2_main_arb.sv
 rtl/pipe/dz_pipe_l2_main_repair.sv
 rtl/pipe/dz_pipe_l2_main_snoop.sv
+rtl/pipe/dz_pipe_l2_main_lookup.sv
 rtl/pipe/dz_pipe_l2_main_decide.sv
 rtl/pipe/dz_pipe_l2_main_commit.sv
 rtl/pipe/dz_pipe_l2_main.sv

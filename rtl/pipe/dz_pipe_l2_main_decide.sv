@@ -1,27 +1,30 @@
-// L2 main pipe stages 1 and 2: tag and table lookups, tag compare, directory, victim choice and the decision.
+// L2 main pipe stage 2 decision: directory, probes, grants, allocation, snoops and repairs.
 module dz_pipe_l2_main_decide #(
-    parameter  dz_pkg::dz_cfg_t Cfg          = dz_pkg::DzL2Default,
-    parameter  type             op_t         = logic,
-    parameter  type             decision_t   = logic,
-    parameter  int unsigned     ProbeEntries = 4,
-    localparam int unsigned     Ways         = Cfg.ways,
-    localparam int unsigned     WayBits      = dz_pkg::dz_way_bits(Cfg),
-    localparam int unsigned     TreeBits     = (1 << WayBits) - 1,
-    localparam int unsigned     SetBits      = dz_pkg::dz_index_bits(Cfg),
-    localparam int unsigned     TagBits      = dz_pkg::dz_tag_bits(Cfg),
-    localparam int unsigned     TagSyndBits  = dz_pkg::dz_tag_word_bits(Cfg) -
-        dz_pkg::dz_tag_entry_bits(Cfg),
-    localparam int unsigned     LineWords    = dz_pkg::dz_line_bits(Cfg) / 64,
-    localparam int unsigned     LineAddr     = dz_pkg::dz_line_addr_bits(Cfg),
-    localparam int unsigned     Ports        = Cfg.inner_ports,
-    localparam int unsigned     DirBits      = Cfg.inner_ports + 1,
-    localparam int unsigned     Mshrs        = Cfg.mshrs,
-    localparam int unsigned     MshrBits     = dz_pkg::dz_mshr_bits(Cfg),
-    localparam int unsigned     EvictBits    = dz_pkg::dz_log2(Cfg.evict_entries),
-    localparam int unsigned     EvictCount   = $clog2(Cfg.evict_entries + 1),
-    localparam int unsigned     SlotBits     = dz_pkg::dz_log2(Cfg.snoop_entries),
-    localparam int unsigned     ProbeBits    = dz_pkg::dz_log2(ProbeEntries),
-    localparam int unsigned     WaitBits     = 5
+    parameter dz_pkg::dz_cfg_t Cfg = dz_pkg::DzL2Default,
+    parameter type op_t = logic,
+    parameter type decision_t = logic,
+    parameter int unsigned ProbeEntries = 4,
+    localparam int unsigned Ways = Cfg.ways,
+    localparam int unsigned WayBits = dz_pkg::dz_way_bits(Cfg),
+    localparam int unsigned TreeBits = (1 << WayBits) - 1,
+    localparam int unsigned SetBits = dz_pkg::dz_index_bits(Cfg),
+    localparam int unsigned TagBits = dz_pkg::dz_tag_bits(Cfg),
+    localparam int unsigned TagSyndBits = dz_pkg::dz_tag_word_bits(
+        Cfg
+    ) - dz_pkg::dz_tag_entry_bits(
+        Cfg
+    ),
+    localparam int unsigned LineWords = dz_pkg::dz_line_bits(Cfg) / 64,
+    localparam int unsigned LineAddr = dz_pkg::dz_line_addr_bits(Cfg),
+    localparam int unsigned Ports = Cfg.inner_ports,
+    localparam int unsigned DirBits = Cfg.inner_ports + 1,
+    localparam int unsigned Mshrs = Cfg.mshrs,
+    localparam int unsigned MshrBits = dz_pkg::dz_mshr_bits(Cfg),
+    localparam int unsigned EvictBits = dz_pkg::dz_log2(Cfg.evict_entries),
+    localparam int unsigned EvictCount = $clog2(Cfg.evict_entries + 1),
+    localparam int unsigned SlotBits = dz_pkg::dz_log2(Cfg.snoop_entries),
+    localparam int unsigned ProbeBits = dz_pkg::dz_log2(ProbeEntries),
+    localparam int unsigned WaitBits = 5
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -124,296 +127,155 @@ module dz_pipe_l2_main_decide #(
   localparam logic [2:0] CondProbe = DzL2CondProbe;
   localparam logic [2:0] CondWay = DzL2CondWay;
 
-  logic [SetBits-1:0] s1_set;
-  logic [SetBits-1:0] s2_set;
+  // STAGES 1 AND 2: LOOKUPS AND COMPARE
+  logic                                   s2_mshr_hit_q;
+  logic      [ MshrBits-1:0]              s2_mshr_idx_q;
+  logic      [     Ways-1:0]              s2_rsv_q;
+  logic                                   s2_ev_hit_q;
+  logic      [EvictBits-1:0]              s2_ev_idx_q;
+  dz_state_e                              s2_ev_state_q;
+  logic                                   s2_ev_committed_q;
+  logic                                   s2_ev_keep_q;
+  logic                                   s2_rack_hit_q;
+  logic                                   s2_prb_hit_q;
+  logic      [ProbeBits-1:0]              s2_prb_idx_q;
+  logic                                   s2_prb_own_q;
+  logic                                   s2_prb_other_q;
+  logic      [ProbeBits-1:0]              s2_prb_other_idx_q;
+  logic                                   s2_collide_q;
+  logic      [     Ways-1:0][TagBits-1:0] s2_tags;
+  dz_state_e [     Ways-1:0]              s2_states;
+  logic      [     Ways-1:0][DirBits-1:0] s2_dirs;
+  logic      [     Ways-1:0]              s2_ue;
+  logic      [     Ways-1:0]              s2_ce;
+  logic                                   s2_hit;
+  logic      [  WayBits-1:0]              s2_hit_way;
+  dz_state_e                              s2_hit_state;
+  logic      [  DirBits-1:0]              s2_hit_dir;
+  logic                                   s2_lost_any;
+  logic      [  WayBits-1:0]              s2_ue_way;
+  logic                                   s2_ue_any;
+  logic      [  WayBits-1:0]              s2_ce_way;
+  logic                                   s2_ce_any;
+  logic      [     Ways-1:0]              s2_probe_busy;
+  logic                                   s2_all_poisoned;
+  logic      [  WayBits-1:0]              s2_victim_way;
+  logic                                   s2_victim_any;
+  dz_state_e                              s2_victim_state;
+  logic      [    Ports-1:0]              s2_victim_held;
+  logic      [ TreeBits-1:0]              s2_plru_next;
+  logic                                   s2_mshr_free;
+  logic                                   s2_ev_free;
 
-  assign s1_set           = s1_op_i.line[SetBits-1:0];
-  assign s2_set           = s2_op_i.line[SetBits-1:0];
-
-  // STAGE 1: READS AND LOOKUPS
-  assign tag_rd_en_o      = s1_valid_i;
-  assign tag_rd_set_o     = s1_set;
-  assign plru_rd_en_o     = s1_valid_i;
-  assign plru_rd_set_o    = s1_set;
-  assign mshr_lk_line_o   = s1_op_i.line;
-  assign mshr_rsv_set_o   = s1_set;
-  assign ev_lk_line_o     = s1_op_i.line;
-  assign rack_pend_line_o = s1_op_i.line;
-  assign prb_lk_line_o    = s1_op_i.line;
-  assign prb_busy_valid_o = {s2_valid_i, s1_valid_i};
-  assign prb_busy_line_o  = '{s1_op_i.line, s2_op_i.line};
-  assign prb_lk_owner_o   = SlotBits'(s1_op_i.idx);
-  assign prb_lk_snoop_o   = s1_op_i.kind == OP_SNOOP;
-  assign s1_data_rd_o     = s1_valid_i &&
-                            ((s1_op_i.kind == OP_REPAIR) || (s1_op_i.kind == OP_FLUSH));
-
-
-  logic                      s2_mshr_hit_q;
-  logic      [ MshrBits-1:0] s2_mshr_idx_q;
-  logic      [     Ways-1:0] s2_rsv_q;
-  logic                      s2_ev_hit_q;
-  logic      [EvictBits-1:0] s2_ev_idx_q;
-  dz_state_e                 s2_ev_state_q;
-  logic                      s2_ev_committed_q;
-  logic                      s2_ev_keep_q;
-  logic                      s2_rack_hit_q;
-  logic                      s2_prb_hit_q;
-  logic      [ProbeBits-1:0] s2_prb_idx_q;
-  logic                      s2_prb_own_q;
-  logic                      s2_prb_other_q;
-  logic      [ProbeBits-1:0] s2_prb_other_idx_q;
-  logic                      s2_collide_q;  // line leaving for, or entering, a table this cycle
-  logic                      s2_byp_tag_q;
-  logic      [  WayBits-1:0] s2_byp_way_q;
-  logic      [  TagBits-1:0] s2_byp_tag_value_q;
-  dz_state_e                 s2_byp_state_q;
-  logic      [  DirBits-1:0] s2_byp_dir_q;
-  logic                      s2_byp_plru_q;
-  logic      [ TreeBits-1:0] s2_byp_plru_bits_q;
-
-  // MSHRs, probe jobs and victims entered in stage 3 or 4 are not yet in the lookups
-  logic                      s1_collide;
-
-  assign s1_collide = (s3_mshr_alloc_i && (s3_line_i == s1_op_i.line)) ||
-                      (s3_prb_alloc_i && (s3_prb_line_i == s1_op_i.line)) ||
-                      (s3_victim_i && (s3_victim_line_i == s1_op_i.line)) ||
-                      (s4_victim_i && (s4_victim_line_i == s1_op_i.line));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s2_mshr_hit_q      <= 1'b0;
-      s2_mshr_idx_q      <= '0;
-      s2_rsv_q           <= '0;
-      s2_ev_hit_q        <= 1'b0;
-      s2_ev_idx_q        <= '0;
-      s2_ev_state_q      <= DZ_STATE_I;
-      s2_ev_committed_q  <= 1'b0;
-      s2_ev_keep_q       <= 1'b0;
-      s2_rack_hit_q      <= 1'b0;
-      s2_prb_hit_q       <= 1'b0;
-      s2_prb_idx_q       <= '0;
-      s2_prb_own_q       <= 1'b0;
-      s2_prb_other_q     <= 1'b0;
-      s2_prb_other_idx_q <= '0;
-      s2_collide_q       <= 1'b0;
-      s2_byp_tag_q       <= 1'b0;
-      s2_byp_way_q       <= '0;
-      s2_byp_tag_value_q <= '0;
-      s2_byp_state_q     <= DZ_STATE_I;
-      s2_byp_dir_q       <= '0;
-      s2_byp_plru_q      <= 1'b0;
-      s2_byp_plru_bits_q <= '0;
-    end else if (s1_valid_i) begin
-      s2_mshr_hit_q      <= mshr_lk_hit_i;
-      s2_mshr_idx_q      <= mshr_lk_idx_i;
-      s2_rsv_q           <= mshr_rsv_way_mask_i;
-      s2_ev_hit_q        <= ev_lk_hit_i;
-      s2_ev_idx_q        <= ev_lk_idx_i;
-      s2_ev_state_q      <= ev_lk_state_i;
-      s2_ev_committed_q  <= ev_lk_committed_i;
-      s2_ev_keep_q       <= ev_keep_i[ev_lk_idx_i];
-      s2_rack_hit_q      <= rack_pend_hit_i;
-      s2_prb_hit_q       <= prb_lk_hit_i;
-      s2_prb_idx_q       <= prb_lk_idx_i;
-      s2_prb_own_q       <= prb_lk_own_hit_i;
-      s2_prb_other_q     <= prb_lk_other_hit_i;
-      s2_prb_other_idx_q <= prb_lk_other_idx_i;
-      s2_collide_q       <= s1_collide;
-      s2_byp_tag_q       <= s3_tag_wr_i && (s3_set_i == s1_set);
-      s2_byp_way_q       <= s3_tag_way_i;
-      s2_byp_tag_value_q <= s3_tag_value_i;
-      s2_byp_state_q     <= s3_tag_state_i;
-      s2_byp_dir_q       <= s3_tag_dir_i;
-      s2_byp_plru_q      <= s3_plru_wr_i && (s3_set_i == s1_set);
-      s2_byp_plru_bits_q <= s3_plru_bits_i;
-    end
-  end
-
-  // STAGE 2: COMPARE
-  logic      [    Ways-1:0][TagBits-1:0] s2_tags;
-  dz_state_e [    Ways-1:0]              s2_states;
-  logic      [    Ways-1:0][DirBits-1:0] s2_dirs;
-  logic      [    Ways-1:0]              s2_ue;
-  logic      [    Ways-1:0]              s2_ce;
-  logic      [TreeBits-1:0]              s2_plru;
-
-  always_comb begin
-    for (int unsigned way = 0; way < Ways; way++) begin
-      if (s2_byp_tag_q && (WayBits'(way) == s2_byp_way_q)) begin
-        s2_tags[way]   = s2_byp_tag_value_q;
-        s2_states[way] = s2_byp_state_q;
-        s2_dirs[way]   = s2_byp_dir_q;
-        s2_ue[way]     = 1'b0;
-        s2_ce[way]     = 1'b0;
-      end else begin
-        s2_tags[way]   = tag_rd_tag_i[way];
-        s2_states[way] = tag_rd_state_i[way];
-        s2_dirs[way]   = tag_rd_dir_i[way];
-        s2_ue[way]     = tag_rd_ue_i[way];
-        s2_ce[way]     = tag_rd_ce_i[way];
-      end
-      // Lines are all Invalid while the reset sweep runs
-      if (init_active_i) begin
-        s2_states[way] = DZ_STATE_I;
-        s2_dirs[way]   = '0;
-        s2_ue[way]     = 1'b0;
-        s2_ce[way]     = 1'b0;
-      end
-    end
-    s2_plru = s2_byp_plru_q ? s2_byp_plru_bits_q : plru_rd_bits_i;
-  end
-
-  logic      [TagBits-1:0] s2_tag;
-  logic      [   Ways-1:0] s2_hit_vec;
-  logic                    s2_hit;
-  logic      [WayBits-1:0] s2_hit_way;
-  dz_state_e               s2_hit_state;
-  logic      [DirBits-1:0] s2_hit_dir;
-
-  assign s2_tag = s2_op_i.line[LineAddr-1:SetBits];
-
-  for (genvar way = 0; way < Ways; way++) begin : gen_compare
-    assign s2_hit_vec[way] = (s2_states[way] != DZ_STATE_I) &&
-                             (s2_states[way] != DZ_STATE_PT) && !s2_ue[way] &&
-                             (s2_tags[way] == s2_tag) && (s2_op_i.kind != OP_REPAIR) &&
-                             (s2_op_i.kind != OP_FLUSH);
-  end
-
-  // TAG ERRORS IN THE SET
-  // An uncorrectable entry may hold the line asked for, so its set waits for the repair. A
-  // correctable one is used corrected and repaired.
-  logic [   Ways-1:0] s2_lost;
-  logic               s2_lost_any;
-  logic [WayBits-1:0] s2_ue_way;
-  logic               s2_ue_any;
-  logic [WayBits-1:0] s2_ce_way;
-  logic               s2_ce_any;
-
-  for (genvar way = 0; way < Ways; way++) begin : gen_lost
-    assign s2_lost[way] = (s2_states[way] == DZ_STATE_PT);
-  end
-
-  assign s2_lost_any = (s2_lost != '0);
-
-  dz_find_first #(
-      .N(Ways)
-  ) u_ue_way (
-      .in_i    (s2_ue),
-      .onehot_o(),
-      .index_o (s2_ue_way),
-      .valid_o (s2_ue_any)
+  dz_pipe_l2_main_lookup #(
+      .Cfg         (Cfg),
+      .op_t        (op_t),
+      .ProbeEntries(ProbeEntries)
+  ) u_lookup (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .init_active_i      (init_active_i),
+      .s1_data_rd_o       (s1_data_rd_o),
+      .s1_valid_i         (s1_valid_i),
+      .s1_op_i            (s1_op_i),
+      .s2_valid_i         (s2_valid_i),
+      .s2_op_i            (s2_op_i),
+      .s3_set_i           (s3_set_i),
+      .s3_line_i          (s3_line_i),
+      .s3_tag_wr_i        (s3_tag_wr_i),
+      .s3_tag_way_i       (s3_tag_way_i),
+      .s3_tag_value_i     (s3_tag_value_i),
+      .s3_tag_state_i     (s3_tag_state_i),
+      .s3_tag_dir_i       (s3_tag_dir_i),
+      .s3_plru_wr_i       (s3_plru_wr_i),
+      .s3_plru_bits_i     (s3_plru_bits_i),
+      .s3_mshr_alloc_i    (s3_mshr_alloc_i),
+      .s3_prb_alloc_i     (s3_prb_alloc_i),
+      .s3_prb_line_i      (s3_prb_line_i),
+      .s3_victim_i        (s3_victim_i),
+      .s3_victim_line_i   (s3_victim_line_i),
+      .s4_victim_i        (s4_victim_i),
+      .s4_victim_line_i   (s4_victim_line_i),
+      .prb_busy_valid_o   (prb_busy_valid_o),
+      .prb_busy_line_o    (prb_busy_line_o),
+      .prb_lk_line_o      (prb_lk_line_o),
+      .prb_lk_hit_i       (prb_lk_hit_i),
+      .prb_lk_idx_i       (prb_lk_idx_i),
+      .prb_lk_owner_o     (prb_lk_owner_o),
+      .prb_lk_snoop_o     (prb_lk_snoop_o),
+      .prb_lk_own_hit_i   (prb_lk_own_hit_i),
+      .prb_lk_other_hit_i (prb_lk_other_hit_i),
+      .prb_lk_other_idx_i (prb_lk_other_idx_i),
+      .prb_ent_valid_i    (prb_ent_valid_i),
+      .prb_ent_line_i     (prb_ent_line_i),
+      .tag_rd_en_o        (tag_rd_en_o),
+      .tag_rd_set_o       (tag_rd_set_o),
+      .tag_rd_tag_i       (tag_rd_tag_i),
+      .tag_rd_state_i     (tag_rd_state_i),
+      .tag_rd_dir_i       (tag_rd_dir_i),
+      .tag_rd_ue_i        (tag_rd_ue_i),
+      .tag_rd_ce_i        (tag_rd_ce_i),
+      .plru_rd_en_o       (plru_rd_en_o),
+      .plru_rd_set_o      (plru_rd_set_o),
+      .plru_rd_bits_i     (plru_rd_bits_i),
+      .mshr_lk_line_o     (mshr_lk_line_o),
+      .mshr_lk_hit_i      (mshr_lk_hit_i),
+      .mshr_lk_idx_i      (mshr_lk_idx_i),
+      .mshr_rsv_set_o     (mshr_rsv_set_o),
+      .mshr_rsv_way_mask_i(mshr_rsv_way_mask_i),
+      .mshr_free_valid_i  (mshr_free_valid_i),
+      .ev_lk_line_o       (ev_lk_line_o),
+      .ev_lk_hit_i        (ev_lk_hit_i),
+      .ev_lk_idx_i        (ev_lk_idx_i),
+      .ev_lk_state_i      (ev_lk_state_i),
+      .ev_lk_committed_i  (ev_lk_committed_i),
+      .ev_free_count_i    (ev_free_count_i),
+      .ev_keep_i          (ev_keep_i),
+      .ev_line_i          (ev_line_i),
+      .cbo_busy_i         (cbo_busy_i),
+      .cbo_line_i         (cbo_line_i),
+      .rack_pend_line_o   (rack_pend_line_o),
+      .rack_pend_hit_i    (rack_pend_hit_i),
+      .s2_mshr_hit_o      (s2_mshr_hit_q),
+      .s2_mshr_idx_o      (s2_mshr_idx_q),
+      .s2_rsv_o           (s2_rsv_q),
+      .s2_ev_hit_o        (s2_ev_hit_q),
+      .s2_ev_idx_o        (s2_ev_idx_q),
+      .s2_ev_state_o      (s2_ev_state_q),
+      .s2_ev_committed_o  (s2_ev_committed_q),
+      .s2_ev_keep_o       (s2_ev_keep_q),
+      .s2_rack_hit_o      (s2_rack_hit_q),
+      .s2_prb_hit_o       (s2_prb_hit_q),
+      .s2_prb_idx_o       (s2_prb_idx_q),
+      .s2_prb_own_o       (s2_prb_own_q),
+      .s2_prb_other_o     (s2_prb_other_q),
+      .s2_prb_other_idx_o (s2_prb_other_idx_q),
+      .s2_collide_o       (s2_collide_q),
+      .s2_tags_o          (s2_tags),
+      .s2_states_o        (s2_states),
+      .s2_dirs_o          (s2_dirs),
+      .s2_ue_o            (s2_ue),
+      .s2_ce_o            (s2_ce),
+      .s2_hit_o           (s2_hit),
+      .s2_hit_way_o       (s2_hit_way),
+      .s2_hit_state_o     (s2_hit_state),
+      .s2_hit_dir_o       (s2_hit_dir),
+      .s2_lost_any_o      (s2_lost_any),
+      .s2_ue_way_o        (s2_ue_way),
+      .s2_ue_any_o        (s2_ue_any),
+      .s2_ce_way_o        (s2_ce_way),
+      .s2_ce_any_o        (s2_ce_any),
+      .s2_probe_busy_o    (s2_probe_busy),
+      .s2_all_poisoned_o  (s2_all_poisoned),
+      .s2_victim_way_o    (s2_victim_way),
+      .s2_victim_any_o    (s2_victim_any),
+      .s2_victim_state_o  (s2_victim_state),
+      .s2_victim_held_o   (s2_victim_held),
+      .s2_plru_next_o     (s2_plru_next),
+      .s2_mshr_free_o     (s2_mshr_free),
+      .s2_ev_free_o       (s2_ev_free)
   );
 
-  dz_find_first #(
-      .N(Ways)
-  ) u_ce_way (
-      .in_i    (s2_ce),
-      .onehot_o(),
-      .index_o (s2_ce_way),
-      .valid_o (s2_ce_any)
-  );
-
-  dz_find_first #(
-      .N(Ways)
-  ) u_hit_way (
-      .in_i    (s2_hit_vec),
-      .onehot_o(),
-      .index_o (s2_hit_way),
-      .valid_o (s2_hit)
-  );
-
-  assign s2_hit_state = s2_hit ? s2_states[s2_hit_way] : DZ_STATE_I;
-  assign s2_hit_dir   = s2_hit ? s2_dirs[s2_hit_way] : '0;
-
-  // Victim: an Invalid way first, else PLRU over ways that are free to leave. A way held by an
-  // L1 is taken only when every candidate is, because its probes cost a round trip.
-  logic      [    Ways-1:0] s2_probe_busy;
-  logic      [    Ways-1:0] s2_avail;
-  logic      [    Ways-1:0] s2_unheld;
-  logic      [    Ways-1:0] s2_cand;
-  logic      [    Ways-1:0] s2_invalid;
-  logic      [ WayBits-1:0] s2_invalid_way;
-  logic                     s2_invalid_any;
-  logic      [ WayBits-1:0] s2_plru_way;
-  logic                     s2_plru_any;
-  logic      [ WayBits-1:0] s2_victim_way;
-  logic                     s2_victim_any;
-  dz_state_e                s2_victim_state;
-  logic      [   Ports-1:0] s2_victim_held;
-  logic      [TreeBits-1:0] s2_plru_next;
-  logic      [ WayBits-1:0] s2_touch_way;
-
-  logic [Ways-1:0] s2_write_busy;
-
-  always_comb begin
-    for (int unsigned way = 0; way < Ways; way++) begin
-      s2_probe_busy[way] = 1'b0;
-      for (int unsigned entry = 0; entry < ProbeEntries; entry++) begin
-        s2_probe_busy[way] |= prb_ent_valid_i[entry] &&
-                              (prb_ent_line_i[entry] == {s2_tags[way], s2_set});
-      end
-      // A line under a WriteClean or a CBO's broadcast is no victim, so that its write-back
-      // never overlaps another transaction of the line
-      s2_write_busy[way] = cbo_busy_i && (cbo_line_i == {s2_tags[way], s2_set});
-      for (int unsigned entry = 0; entry < Cfg.evict_entries; entry++) begin
-        s2_write_busy[way] |= ev_keep_i[entry] && (ev_line_i[entry] == {s2_tags[way], s2_set});
-      end
-      s2_avail[way]  = !s2_rsv_q[way] && (s2_states[way] != DZ_STATE_PD) &&
-                       (s2_states[way] != DZ_STATE_PT) && !s2_ue[way] &&
-                       !s2_probe_busy[way] && !s2_write_busy[way];
-      s2_unheld[way] = s2_avail[way] &&
-                       ((s2_states[way] == DZ_STATE_I) || (s2_dirs[way][Ports-1:0] == '0));
-    end
-    s2_cand    = (s2_unheld != '0) ? s2_unheld : s2_avail;
-    s2_invalid = s2_cand;
-    for (int unsigned way = 0; way < Ways; way++) begin
-      s2_invalid[way] = s2_cand[way] && (s2_states[way] == DZ_STATE_I);
-    end
-  end
-
-  dz_find_first #(
-      .N(Ways)
-  ) u_invalid_way (
-      .in_i    (s2_invalid),
-      .onehot_o(),
-      .index_o (s2_invalid_way),
-      .valid_o (s2_invalid_any)
-  );
-
-  dz_tag_plru_tree #(
-      .Cfg(Cfg)
-  ) u_plru_tree (
-      .bits_i        (s2_plru),
-      .touch_way_i   (s2_touch_way),
-      .bits_o        (s2_plru_next),
-      .avail_i       (s2_cand),
-      .victim_way_o  (s2_plru_way),
-      .victim_valid_o(s2_plru_any)
-  );
-
-  logic s2_all_poisoned;
-
-  always_comb begin
-    s2_all_poisoned = 1'b1;
-    for (int unsigned way = 0; way < Ways; way++) begin
-      s2_all_poisoned &= (s2_states[way] == DZ_STATE_PD) || (s2_states[way] == DZ_STATE_PT) ||
-                         s2_ue[way];
-    end
-  end
-
-  assign s2_victim_way   = s2_invalid_any ? s2_invalid_way : s2_plru_way;
-  assign s2_victim_any   = s2_invalid_any || s2_plru_any;
-  assign s2_victim_state = s2_states[s2_victim_way];
-  assign s2_victim_held  = (s2_victim_state == DZ_STATE_I) ? '0 :
-                           s2_dirs[s2_victim_way][Ports-1:0];
-  assign s2_touch_way    = (s2_op_i.kind == OP_INSTALL) ? s2_op_i.way : s2_hit_way;
-
-  // Resources taken in stage 3 and 4 are not yet in the registered counts
-  logic s2_mshr_free;
-  logic s2_ev_free;
-
-  assign s2_mshr_free = mshr_free_valid_i && !s3_mshr_alloc_i;
-  assign s2_ev_free   = (ev_free_count_i > (EvictCount'(s3_victim_i) + EvictCount'(s4_victim_i)));
 
   // Directory decision of the operation
   dz_dir_req_e               s2_dir_req;
@@ -565,25 +427,29 @@ module dz_pipe_l2_main_decide #(
       .Cfg       (Cfg),
       .decision_t(decision_t)
   ) u_repair (
-      .flush_i          (s2_op_i.kind == OP_FLUSH),
-      .way_i            (s2_op_i.way),
-      .invalidate_i     (s2_op_i.invalidate),
-      .source_i         (s2_op_i.source),
-      .tags_i           (s2_tags),
-      .states_i         (s2_states),
-      .dirs_i           (s2_dirs),
-      .ue_i             (s2_ue),
-      .ce_i             (s2_ce),
-      .reserved_i       (s2_rsv_q),
-      .probe_busy_i     (s2_probe_busy),
-      .tag_syndrome_i   (tag_rd_syndrome_i),
-      .data_poison_i    (data_rd_poison_i),
-      .data_syndrome_i  (data_rd_syndrome_i),
-      .ecc_correct_i    (ecc_correct_i),
-      .prb_ready_i      (prb_ready_i),
-      .ev_free_i        (s2_ev_free),
-      .dec_o            (s2_maint_dec)
+      .flush_i        (s2_op_i.kind == OP_FLUSH),
+      .way_i          (s2_op_i.way),
+      .invalidate_i   (s2_op_i.invalidate),
+      .source_i       (s2_op_i.source),
+      .tags_i         (s2_tags),
+      .states_i       (s2_states),
+      .dirs_i         (s2_dirs),
+      .ue_i           (s2_ue),
+      .ce_i           (s2_ce),
+      .reserved_i     (s2_rsv_q),
+      .probe_busy_i   (s2_probe_busy),
+      .tag_syndrome_i (tag_rd_syndrome_i),
+      .data_poison_i  (data_rd_poison_i),
+      .data_syndrome_i(data_rd_syndrome_i),
+      .ecc_correct_i  (ecc_correct_i),
+      .prb_ready_i    (prb_ready_i),
+      .ev_free_i      (s2_ev_free),
+      .dec_o          (s2_maint_dec)
   );
+
+  logic [TagBits-1:0] s2_tag;
+
+  assign s2_tag = s2_op_i.line[LineAddr-1:SetBits];
 
   // Error log source of an access
   function automatic logic [2:0] op_source(dz_l2_op_e kind);
@@ -611,9 +477,9 @@ module dz_pipe_l2_main_decide #(
   end
 
   // SNOOP DECISION
-  dz_state_e       s2_snp_state;
-  dz_state_e       s2_snp_state_dirty;
-  decision_t       s2_snoop_dec;
+  dz_state_e s2_snp_state;
+  dz_state_e s2_snp_state_dirty;
+  decision_t s2_snoop_dec;
 
   dz_pipe_l2_main_snoop #(
       .Cfg         (Cfg),
@@ -763,20 +629,20 @@ module dz_pipe_l2_main_decide #(
             s2_dec.rq_cond = CondWay;
           end else if (s2_hit) begin
             // Clean writes a dirty line back and keeps it clean here; Flush and Inval drop it
-            s2_dec.rq_done      = 1'b1;
-            s2_dec.tag_wr       = 1'b1;
-            s2_dec.tag_way      = s2_hit_way;
-            s2_dec.tag_state    = s2_cbo_flush ? DZ_STATE_I :
-                                  dz_state_unique(s2_hit_state) ? DZ_STATE_UC : DZ_STATE_SC;
-            s2_dec.tag_dir      = s2_cbo_flush ? '0 : s2_dir_next;
-            s2_dec.victim       = s2_cbo_flush || dz_state_dirty(s2_hit_state);
+            s2_dec.rq_done = 1'b1;
+            s2_dec.tag_wr = 1'b1;
+            s2_dec.tag_way = s2_hit_way;
+            s2_dec.tag_state = s2_cbo_flush ? DZ_STATE_I :
+                dz_state_unique(s2_hit_state) ? DZ_STATE_UC : DZ_STATE_SC;
+            s2_dec.tag_dir = s2_cbo_flush ? '0 : s2_dir_next;
+            s2_dec.victim = s2_cbo_flush || dz_state_dirty(s2_hit_state);
             s2_dec.victim_state = s2_hit_state;
             s2_dec.victim_clean = !s2_cbo_flush;
-            s2_dec.data_rd      = s2_dec.victim;
-            s2_dec.data_way     = s2_hit_way;
-            s2_dec.cbo_start    = 1'b1;
-            s2_dec.cbo_write    = s2_cbo_write;
-            s2_dec.cbo_bcast    = !dz_state_unique(s2_hit_state);
+            s2_dec.data_rd = s2_dec.victim;
+            s2_dec.data_way = s2_hit_way;
+            s2_dec.cbo_start = 1'b1;
+            s2_dec.cbo_write = s2_cbo_write;
+            s2_dec.cbo_bcast = !dz_state_unique(s2_hit_state);
           end else begin
             // Not held here, but other caches may hold it
             s2_dec.rq_done   = 1'b1;
@@ -810,12 +676,12 @@ module dz_pipe_l2_main_decide #(
           // The lost line may be the one asked for, and it may have been dirty
           s2_dec.err_valid = 1'b1;
           s2_dec.err_class = DZ_EC_POISON;
-          s2_dec.rq_done   = 1'b1;
-          s2_dec.grant     = 1'b1;
+          s2_dec.rq_done = 1'b1;
+          s2_dec.grant = 1'b1;
           s2_dec.gnt_grant = (s2_op_i.acq_op == DZ_ACQ_GET_SHARED) ? DZ_GRANT_SHARED :
                              DZ_GRANT_UNIQUE;
-          s2_dec.gnt_op    = (s2_op_i.acq_op == DZ_ACQ_ZERO) ? DZ_GNT_ACK : DZ_GNT_DATA;
-          s2_dec.gnt_err   = DZ_ERR_ECC;
+          s2_dec.gnt_op = (s2_op_i.acq_op == DZ_ACQ_ZERO) ? DZ_GNT_ACK : DZ_GNT_DATA;
+          s2_dec.gnt_err = DZ_ERR_ECC;
           s2_dec.gnt_track = 1'b1;
         end else if (!s2_mshr_free) begin
           s2_dec.rq_cond = DZ_RQ_ANY_MSHR;
@@ -876,11 +742,6 @@ module dz_pipe_l2_main_decide #(
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  assert property (@(posedge clk_i) disable iff (!rst_ni) s2_valid_i && !init_active_i |-> $onehot0(
-      s2_hit_vec
-  ))
-  else $error("dz_pipe_l2_main_decide: a line hits in two ways");
-
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    s2_valid_i && (s2_op_i.kind == OP_INSTALL) && !s2_op_i.inst_err |->
                    s2_dir_probe == '0)

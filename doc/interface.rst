@@ -336,7 +336,7 @@ A CBO on an NC or device address is answered at once with no effect. A flush of 
 Non-cacheable and device accesses
 ---------------------------------
 
-NC and device accesses bypass the arrays as ReadNoSnoop and WriteNoSnoop, one transfer of the request's size. An access wider than the ACE data bus is issued as consecutive transfers of the bus width on the same ID, in ascending address order, with full strobes. Its response carries ``DZ_ERR_BUS`` if any transfer failed, and every failed transfer is logged with its own address. Requests with the same ordering ID use the same AXI ID and are performed in order: a read after a write with the same ordering ID, or a write after a read, waits for the earlier one's response. Requests with different ordering IDs are not ordered. LR and SC to NC or device memory use ARLOCK and AWLOCK, and EXOKAY means success (an SC answered OKAY failed). A plain NC or device store is posted like a cacheable one.
+NC and device accesses bypass the arrays as ReadNoSnoop and WriteNoSnoop, one transfer of the request's size. An access wider than the ACE data bus is issued as consecutive transfers of the bus width on the same ID, in ascending address order, with full strobes. Its response carries ``DZ_ERR_BUS`` if any transfer failed, and every failed transfer is logged with its own address. Requests with the same ordering ID use the same AXI ID and are performed in order: a read after a write with the same ordering ID, or a write after a read, waits for the earlier one's response. Requests with different ordering IDs are not ordered. LR and SC to NC or device memory use ARLOCK and AWLOCK, and EXOKAY means success (an SC answered OKAY failed). An SC whose B carries SLVERR or DECERR is answered with ``DZ_ERR_BUS`` and result 1. AXI does not say whether a write answered with an error has changed memory, so such an SC may have written its data, and software must not take the result as a failure that left memory unchanged. A plain NC or device store is posted like a cacheable one.
 
 Prefetcher (L1)
 ===============

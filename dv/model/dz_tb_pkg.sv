@@ -734,7 +734,10 @@ package dz_tb_pkg;
         if (t.rsp_data == 0 && t.mem == DZ_MEM_WB && !t.sc_had_resv) begin
           fail($sformatf("SC succeeded without a reservation: %s", t.name()));
         end
-        if (t.rsp_data != 0 || t.rsp_err != DZ_ERR_NONE) begin
+        // An NC or device SC whose B had an error may have written memory
+        if (t.rsp_err == DZ_ERR_BUS && t.mem != DZ_MEM_WB) begin
+          if (t.store_id >= 0) writes[t.store_id].maybe = 1;
+        end else if (t.rsp_data != 0 || t.rsp_err != DZ_ERR_NONE) begin
           sc_failed(t);
         end
         settle(t, 1'b0, '0);

@@ -675,7 +675,7 @@ The snoop decides in main-pipe stage 2 from the tag, state and directory bits. I
 
 - If an L1 answers with data, the CR is the snoop table's entry for the line made dirty (UC read as UD, SC as SD), and CD carries the L1's data. A non-invalidating snoop leaves that data in the L2 line, in the state the table gives for the dirty line (for example SD after ReadShared and UC after CleanShared, where the data left with PassDirty).
 - If no L1 sends data, the CR and CD come from the L2 copy.
-- Error is set when the transferred data is poisoned: an uncorrectable ECC error in the L2 copy, or ``poison`` on the L1's answer. A poisoned answer makes the CR the snoop table's row for a poisoned dirty line, and the line stays in the L2 poisoned wherever that row keeps it (a CleanInvalid too). A ReadShared, whose probe leaves the L1 a Shared copy, is then answered as a ReadClean (W S E D) and the L2 keeps the line.
+- Error is set when the transferred data is poisoned: an uncorrectable ECC error in the L2 copy, or ``poison`` on the L1's answer. A poisoned answer, or an L2 copy held poisoned, makes the CR the snoop table's row for a poisoned dirty line, and the line stays in the L2 poisoned wherever that row keeps it (a CleanInvalid too). A ReadShared leaves a probed L1 its Shared copy, so it is answered as a ReadClean (W S E D) and the L2 keeps the line, after a poisoned answer and whenever the directory lists an L1 of a line held poisoned. A poisoned line that no L1 holds leaves on a ReadShared as the row gives.
 
 CR is therefore never sent before every byte it transfers has passed its ECC check and no L1 keeps a copy that the snoop removes.
 

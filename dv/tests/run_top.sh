@@ -1,7 +1,9 @@
 #!/usr/bin/env bash
 # Build the top-level testbench once per L1 build and cache count, then run one test on it.
 # usage: dv/tests/run_top.sh BUILD CACHES TEST SEED [plusargs...]
-# With DZ_BUILD_ONLY=1 it stops after the build.
+# With DZ_BUILD_ONLY=1 it stops after the build. With DZ_COVERAGE=1 it builds a separate
+# testbench with line and branch coverage of the RTL under DZ_BUILD_DIR and writes one
+# coverage.dat per run there.
 set -euo pipefail
 
 if [ $# -lt 4 ]; then
@@ -18,6 +20,17 @@ shift 4
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
 obj=$root/build/tests/b${build}_n${caches}
+coverage_build=()
+coverage_run=()
+if [ "${DZ_COVERAGE:-0}" = 1 ]; then
+  obj=${DZ_BUILD_DIR:-$root/build/coverage/sim}/top_b${build}_n${caches}
+  run_dir=$obj/runs/${DZ_TEST_NAME:-${test}_${seed}}
+  mkdir -p "$run_dir"
+  # Only the RTL is instrumented, the testbench would slow every run for points nobody reads
+  printf '`verilator_config\ncoverage_off -file "dv/*"\n' >"$obj.vlt"
+  coverage_build=(--coverage-line --coverage-user "$obj.vlt")
+  coverage_run=("+verilator+coverage+file+$run_dir/coverage.dat")
+fi
 bin=$obj/Vdz_tb_top
 mkdir -p "$obj"
 cd "$root"
@@ -30,7 +43,7 @@ fi
 
 # The compile parallelism is not part of the arguments that decide a rebuild
 jobs=(-j "${DZ_VERILATOR_JOBS:-2}")
-args=(--binary --timing --assert
+args=(--binary --timing --assert "${coverage_build[@]}"
   --x-assign unique --x-initial unique
   -Wno-fatal -Wno-lint -Wno-style
   -Irtl/include -Irtl/prim -Idv/tb -Idv/tests
@@ -88,4 +101,5 @@ if [ "${DZ_BUILD_ONLY:-0}" = 1 ]; then
   exit 0
 fi
 
-exec "$bin" +verilator+rand+reset+2 +verilator+seed+"$seed" +test="$test" +seed="$seed" "$@"
+exec "$bin" +verilator+rand+reset+2 +verilator+seed+"$seed" "${coverage_run[@]}" +test="$test" \
+  +seed="$seed" "$@"

@@ -44,5 +44,6 @@ rtl/amo/dz_amo_alu.sv
 rtl/amo/dz_amo_unit.sv
 rtl/maint/dz_maint_engine.sv
 rtl/pf/dz_pf_stride.sv
+rtl/top/dz_cache_outer.sv
 rtl/top/dz_l1_cache.sv
 rtl/top/dz_l1_build.sv

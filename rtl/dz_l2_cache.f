@@ -48,5 +48,6 @@ rtl/pipe/dz_pipe_l2_main_snoop.sv
 rtl/pipe/dz_pipe_l2_main_decide.sv
 rtl/pipe/dz_pipe_l2_main_commit.sv
 rtl/pipe/dz_pipe_l2_main.sv
+rtl/top/dz_cache_outer.sv
 rtl/top/dz_l2_cache.sv
 rtl/top/dz_l2_build.sv

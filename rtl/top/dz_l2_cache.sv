@@ -287,219 +287,61 @@ module dz_l2_cache #(
       .wq_empty_o       ()
   );
 
-  // MSHR FILE
-  logic [Mshrs-1:0]                        mshr_valid;
-  dz_mshr_pkg::dz_mshr_op_e [Mshrs-1:0]    mshr_op;
-  dz_mshr_pkg::dz_mshr_phase_e [Mshrs-1:0] mshr_phase;
-  logic [Mshrs-1:0]                        mshr_lost;
-  logic [LineAddr-1:0]                     mshr_lk_line;
-  logic                                    mshr_lk_hit;
-  logic [MshrBits-1:0]                     mshr_lk_idx;
-  logic [SetBits-1:0]                      mshr_rsv_set;
-  logic [Ways-1:0]                         mshr_rsv_mask;
-  logic                                    mshr_free_valid;
-  logic [MshrBits-1:0]                     mshr_free_idx;
-  logic                                    mshr_cmd_valid;
-  dz_mshr_pkg::dz_mshr_cmd_e               mshr_cmd_op;
-  logic [MshrBits-1:0]                     mshr_cmd_idx;
-  logic [LineAddr-1:0]                     mshr_cmd_line;
-  logic [WayBits-1:0]                      mshr_cmd_way;
-  dz_mshr_pkg::dz_mshr_op_e                mshr_cmd_req;
-  logic                                    mshr_ar_valid;
-  logic                                    mshr_ar_ready;
-  logic [MshrBits-1:0]                     mshr_ar_idx;
-  logic [LineAddr-1:0]                     mshr_ar_line;
-  dz_mshr_pkg::dz_mshr_op_e                mshr_ar_op;
-  logic                                    mshr_r_valid;
-  logic                                    mshr_r_ready;
-  logic [MshrBits-1:0]                     mshr_r_idx;
-  logic [Cfg.ace_data_bits-1:0]            mshr_r_data;
-  logic [3:0]                              mshr_r_resp;
-  logic                                    mshr_r_last;
-  logic                                    inst_valid;
-  logic                                    inst_ready;
-  logic [MshrBits-1:0]                     inst_idx;
-  logic [LineAddr-1:0]                     inst_line;
-  logic [WayBits-1:0]                      inst_way;
-  dz_state_e                               inst_state;
-  logic                                    inst_err;
-  logic                                    mshr_done_valid;
-  logic [MshrBits-1:0]                     mshr_done_idx;
-
-  dz_mshr_file #(
-      .Cfg(Cfg)
-  ) u_mshr (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_n),
-      .ent_valid_o      (mshr_valid),
-      .ent_line_o       (),
-      .ent_way_o        (),
-      .ent_op_o         (mshr_op),
-      .ent_phase_o      (mshr_phase),
-      .ent_upgrade_o    (),
-      .ent_lost_o       (mshr_lost),
-      .ent_store_o      (),
-      .ent_prefetch_o   (),
-      .ent_err_o        (),
-      .mp_lk_line_i     (mshr_lk_line),
-      .mp_lk_hit_o      (mshr_lk_hit),
-      .mp_lk_idx_o      (mshr_lk_idx),
-      .lp_lk_line_i     ('0),
-      .lp_lk_hit_o      (),
-      .lp_lk_idx_o      (),
-      .rsv_set_i        (mshr_rsv_set),
-      .rsv_way_mask_o   (mshr_rsv_mask),
-      .free_valid_o     (mshr_free_valid),
-      .free_idx_o       (mshr_free_idx),
-      .free_count_o     (),
-      .cmd_valid_i      (mshr_cmd_valid),
-      .cmd_op_i         (mshr_cmd_op),
-      .cmd_idx_i        (mshr_cmd_idx),
-      .cmd_line_i       (mshr_cmd_line),
-      .cmd_way_i        (mshr_cmd_way),
-      .cmd_req_op_i     (mshr_cmd_req),
-      .cmd_prefetch_i   (1'b0),
-      .cmd_store_i      (1'b0),
-      .ar_valid_o       (mshr_ar_valid),
-      .ar_ready_i       (mshr_ar_ready),
-      .ar_idx_o         (mshr_ar_idx),
-      .ar_line_o        (mshr_ar_line),
-      .ar_op_o          (mshr_ar_op),
-      .r_valid_i        (mshr_r_valid),
-      .r_ready_o        (mshr_r_ready),
-      .r_idx_i          (mshr_r_idx),
-      .r_data_i         (mshr_r_data),
-      .r_resp_i         (mshr_r_resp),
-      .r_last_i         (mshr_r_last),
-      .fl_wr_valid_o    (fl_wr_valid),
-      .fl_wr_ready_i    (fl_wr_ready),
-      .fl_wr_set_o      (fl_wr_set),
-      .fl_wr_way_o      (fl_wr_way),
-      .fl_wr_bank_mask_o(fl_wr_banks),
-      .fl_wr_data_o     (fl_wr_data),
-      .fl_wr_poison_o   (fl_wr_poison),
-      .inst_valid_o     (inst_valid),
-      .inst_ready_i     (inst_ready),
-      .inst_idx_o       (inst_idx),
-      .inst_line_o      (inst_line),
-      .inst_way_o       (inst_way),
-      .inst_state_o     (inst_state),
-      .inst_err_o       (inst_err),
-      .inst_wake_o      ()
-  );
-
-  // EVICTION BUFFER
-  logic                        ev_alloc_valid;
-  logic [LineAddr-1:0]         ev_alloc_line;
-  dz_state_e                   ev_alloc_state;
-  dz_evict_pkg::dz_evict_op_e  ev_alloc_op;
-  logic [LineBits-1:0]         ev_alloc_data;
-  logic [LineWords-1:0]        ev_alloc_poison;
-  logic [EvictCount-1:0]       ev_free_count;
-  logic [LineAddr-1:0]         ev_lk_line;
-  logic                        ev_lk_hit;
-  logic [EvictBits-1:0]        ev_lk_idx;
-  dz_state_e                   ev_lk_state;
-  logic                        ev_lk_committed;
-  logic [Cfg.evict_entries-1:0] ev_valid;
-  logic                        ev_snp_valid;
-  logic [EvictBits-1:0]        ev_snp_idx;
-  dz_evict_pkg::dz_evict_snp_e ev_snp_cmd;
-  logic [LineBits-1:0]         ev_snp_data;
-  logic [2:0]                  pipe_snoop_valid;
-  logic [2:0][LineAddr-1:0]    pipe_snoop_line;
-  logic                        ev_aw_valid;
-  logic                        ev_aw_ready;
-  logic [EvictBits-1:0]        ev_aw_idx;
-  logic [LineAddr-1:0]         ev_aw_line;
-  dz_evict_pkg::dz_evict_op_e  ev_aw_op;
-  logic                        ev_w_valid;
-  logic                        ev_w_ready;
-  logic [Cfg.ace_data_bits-1:0] ev_w_data;
-  logic [Cfg.ace_data_bits/8-1:0] ev_w_strb;
-  logic                        ev_w_last;
-  logic                        ev_b_valid;
-  logic [EvictBits-1:0]        ev_b_idx;
-  logic [1:0]                  ev_b_resp;
-  logic                        ev_done_valid;
-  logic [EvictBits-1:0]        ev_done_idx;
-  logic [LineAddr-1:0]         ev_done_line;
-  logic                        ev_done_err;
-  logic                        ev_done_cancel;
-  logic                        ev_alloc_keep;
-  logic [EvictBits-1:0]        ev_alloc_idx;
-  logic [Cfg.evict_entries-1:0] ev_keep;
+  // MSHR FILE AND EVICTION BUFFER
+  logic [Mshrs-1:0]                           mshr_valid;
+  dz_mshr_pkg::dz_mshr_op_e [Mshrs-1:0]       mshr_op;
+  dz_mshr_pkg::dz_mshr_phase_e [Mshrs-1:0]    mshr_phase;
+  logic [Mshrs-1:0]                           mshr_lost;
+  logic [LineAddr-1:0]                        mshr_lk_line;
+  logic                                       mshr_lk_hit;
+  logic [MshrBits-1:0]                        mshr_lk_idx;
+  logic [SetBits-1:0]                         mshr_rsv_set;
+  logic [Ways-1:0]                            mshr_rsv_mask;
+  logic                                       mshr_free_valid;
+  logic [MshrBits-1:0]                        mshr_free_idx;
+  logic                                       mshr_cmd_valid;
+  dz_mshr_pkg::dz_mshr_cmd_e                  mshr_cmd_op;
+  logic [MshrBits-1:0]                        mshr_cmd_idx;
+  logic [LineAddr-1:0]                        mshr_cmd_line;
+  logic [WayBits-1:0]                         mshr_cmd_way;
+  dz_mshr_pkg::dz_mshr_op_e                   mshr_cmd_req;
+  logic                                       inst_valid;
+  logic                                       inst_ready;
+  logic [MshrBits-1:0]                        inst_idx;
+  logic [LineAddr-1:0]                        inst_line;
+  logic [WayBits-1:0]                         inst_way;
+  dz_state_e                                  inst_state;
+  logic                                       inst_err;
+  logic                                       mshr_done_valid;
+  logic [MshrBits-1:0]                        mshr_done_idx;
+  logic                                       ev_alloc_valid;
+  logic [LineAddr-1:0]                        ev_alloc_line;
+  dz_state_e                                  ev_alloc_state;
+  dz_evict_pkg::dz_evict_op_e                 ev_alloc_op;
+  logic [LineBits-1:0]                        ev_alloc_data;
+  logic [LineWords-1:0]                       ev_alloc_poison;
+  logic                                       ev_alloc_keep;
+  logic [EvictBits-1:0]                       ev_alloc_idx;
+  logic [EvictCount-1:0]                      ev_free_count;
+  logic [LineAddr-1:0]                        ev_lk_line;
+  logic                                       ev_lk_hit;
+  logic [EvictBits-1:0]                       ev_lk_idx;
+  dz_state_e                                  ev_lk_state;
+  logic                                       ev_lk_committed;
+  logic [Cfg.evict_entries-1:0]               ev_valid;
   logic [Cfg.evict_entries-1:0][LineAddr-1:0] ev_line;
-  logic [Cfg.snoop_entries-1:0] snp_pend_valid;
-  logic [LineAddr-1:0]         snp_pend_line[Cfg.snoop_entries];
-  logic                        snp_cr_pend_valid;
-  logic [LineAddr-1:0]         snp_cr_pend_line;
-  logic [Cfg.snoop_entries:0]  queue_snoop_valid;
-  logic [Cfg.snoop_entries:0][LineAddr-1:0] queue_snoop_line;
-
-  // Snoops from AC to CR handshake, the last one in the CR register
-  always_comb begin
-    for (int unsigned slot = 0; slot < Cfg.snoop_entries; slot++) begin
-      queue_snoop_valid[slot] = snp_pend_valid[slot];
-      queue_snoop_line[slot]  = snp_pend_line[slot];
-    end
-    queue_snoop_valid[Cfg.snoop_entries] = snp_cr_pend_valid;
-    queue_snoop_line[Cfg.snoop_entries]  = snp_cr_pend_line;
-  end
-
-  dz_evict_buffer #(
-      .Cfg(Cfg)
-  ) u_evict (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_n),
-      .evict_notify_i    (evict_notify),
-      .alloc_valid_i     (ev_alloc_valid),
-      .alloc_line_i      (ev_alloc_line),
-      .alloc_state_i     (ev_alloc_state),
-      .alloc_op_i        (ev_alloc_op),
-      .alloc_data_i      (ev_alloc_data),
-      .alloc_poison_i    (ev_alloc_poison),
-      .alloc_keep_i      (ev_alloc_keep),
-      .alloc_idx_o       (ev_alloc_idx),
-      .free_count_o      (ev_free_count),
-      .lk_line_i         (ev_lk_line),
-      .lk_hit_o          (ev_lk_hit),
-      .lk_idx_o          (ev_lk_idx),
-      .lk_state_o        (ev_lk_state),
-      .lk_committed_o    (ev_lk_committed),
-      .ent_valid_o       (ev_valid),
-      .ent_line_o        (ev_line),
-      .ent_keep_o        (ev_keep),
-      .snp_valid_i       (ev_snp_valid),
-      .snp_idx_i         (ev_snp_idx),
-      .snp_cmd_i         (ev_snp_cmd),
-      .snp_data_o        (ev_snp_data),
-      .snp_poison_o      (),
-      .pipe_snoop_valid_i(pipe_snoop_valid),
-      .pipe_snoop_line_i (pipe_snoop_line),
-      .queue_snoop_valid_i(queue_snoop_valid),
-      .queue_snoop_line_i (queue_snoop_line),
-      .aw_valid_o        (ev_aw_valid),
-      .aw_ready_i        (ev_aw_ready),
-      .aw_idx_o          (ev_aw_idx),
-      .aw_line_o         (ev_aw_line),
-      .aw_op_o           (ev_aw_op),
-      .aw_unique_o       (),
-      .w_valid_o         (ev_w_valid),
-      .w_ready_i         (ev_w_ready),
-      .w_data_o          (ev_w_data),
-      .w_strb_o          (ev_w_strb),
-      .w_last_o          (ev_w_last),
-      .b_valid_i         (ev_b_valid),
-      .b_idx_i           (ev_b_idx),
-      .b_resp_i          (ev_b_resp),
-      .done_valid_o      (ev_done_valid),
-      .done_idx_o        (ev_done_idx),
-      .done_line_o       (ev_done_line),
-      .done_op_o         (),
-      .done_err_o        (ev_done_err),
-      .done_cancel_o     (ev_done_cancel)
-  );
+  logic [Cfg.evict_entries-1:0]               ev_keep;
+  logic                                       ev_snp_valid;
+  logic [EvictBits-1:0]                       ev_snp_idx;
+  dz_evict_pkg::dz_evict_snp_e                ev_snp_cmd;
+  logic [LineBits-1:0]                        ev_snp_data;
+  logic [2:0]                                 pipe_snoop_valid;
+  logic [2:0][LineAddr-1:0]                   pipe_snoop_line;
+  logic                                       ev_done_valid;
+  logic [EvictBits-1:0]                       ev_done_idx;
+  logic [LineAddr-1:0]                        ev_done_line;
+  logic                                       ev_done_err;
+  logic                                       ev_done_cancel;
 
   // UNCACHED PATH
   // The bypass carries the source L1 above the L1's tag, so its tags are wider than the port's.
@@ -540,33 +382,6 @@ module dz_l2_cache #(
   logic [PaBits-1:0]                  byp_rd_err_addr;
   logic                               byp_wr_err;
   logic [PaBits-1:0]                  byp_wr_err_addr;
-  logic                               byp_ar_valid;
-  logic                               byp_ar_ready;
-  logic [PaBits-1:0]                  byp_ar_addr;
-  logic [2:0]                         byp_ar_size;
-  logic                               byp_ar_lock;
-  logic [3:0]                         byp_ar_cache;
-  logic [1:0]                         byp_ar_domain;
-  logic [Cfg.order_id_bits-1:0]       byp_ar_order;
-  logic                               byp_r_valid;
-  logic [Cfg.order_id_bits-1:0]       byp_r_order;
-  logic [Cfg.ace_data_bits-1:0]       byp_r_data;
-  logic [1:0]                         byp_r_resp;
-  logic                               byp_aw_valid;
-  logic                               byp_aw_ready;
-  logic [PaBits-1:0]                  byp_aw_addr;
-  logic [2:0]                         byp_aw_size;
-  logic                               byp_aw_lock;
-  logic [3:0]                         byp_aw_cache;
-  logic [1:0]                         byp_aw_domain;
-  logic [Cfg.order_id_bits-1:0]       byp_aw_order;
-  logic                               byp_w_valid;
-  logic                               byp_w_ready;
-  logic [Cfg.ace_data_bits-1:0]       byp_w_data;
-  logic [Cfg.ace_data_bits/8-1:0]     byp_w_strb;
-  logic                               byp_b_valid;
-  logic [Cfg.order_id_bits-1:0]       byp_b_order;
-  logic [1:0]                         byp_b_resp;
 
   dz_inner_uncached #(
       .Cfg     (Cfg),
@@ -598,61 +413,6 @@ module dz_l2_cache #(
       .gnt_err_o     (uc_gnt_err),
       .gnt_exokay_o  (uc_gnt_exokay),
       .gnt_data_o    (uc_gnt_data)
-  );
-
-  dz_ace_bypass #(
-      .Cfg         (BypassCfg),
-      .ld_req_t    (l2_uc_ld_req_t),
-      .st_req_t    (l2_uc_st_req_t),
-      .ld_rsp_t    (l2_uc_ld_rsp_t),
-      .st_rsp_t    (l2_uc_st_rsp_t),
-      .PostedStores(1'b0)
-  ) u_bypass (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_n),
-      .ld_valid_i     (byp_ld_valid),
-      .ld_ready_o     (byp_ld_ready),
-      .ld_req_i       (byp_ld_req),
-      .st_valid_i     (byp_st_valid),
-      .st_ready_o     (byp_st_ready),
-      .st_req_i       (byp_st_req),
-      .ld_rsp_valid_o (byp_ld_rsp_valid),
-      .ld_rsp_o       (byp_ld_rsp),
-      .st_rsp_valid_o (byp_st_rsp_valid),
-      .st_rsp_o       (byp_st_rsp),
-      .wr_pending_o   (),
-      .rd_err_valid_o (byp_rd_err),
-      .rd_err_addr_o  (byp_rd_err_addr),
-      .wr_err_valid_o (byp_wr_err),
-      .wr_err_addr_o  (byp_wr_err_addr),
-      .wr_err_posted_o(),
-      .ar_valid_o     (byp_ar_valid),
-      .ar_ready_i     (byp_ar_ready),
-      .ar_addr_o      (byp_ar_addr),
-      .ar_size_o      (byp_ar_size),
-      .ar_lock_o      (byp_ar_lock),
-      .ar_cache_o     (byp_ar_cache),
-      .ar_domain_o    (byp_ar_domain),
-      .ar_order_o     (byp_ar_order),
-      .r_valid_i      (byp_r_valid),
-      .r_order_i      (byp_r_order),
-      .r_data_i       (byp_r_data),
-      .r_resp_i       (byp_r_resp),
-      .aw_valid_o     (byp_aw_valid),
-      .aw_ready_i     (byp_aw_ready),
-      .aw_addr_o      (byp_aw_addr),
-      .aw_size_o      (byp_aw_size),
-      .aw_lock_o      (byp_aw_lock),
-      .aw_cache_o     (byp_aw_cache),
-      .aw_domain_o    (byp_aw_domain),
-      .aw_order_o     (byp_aw_order),
-      .w_valid_o      (byp_w_valid),
-      .w_ready_i      (byp_w_ready),
-      .w_data_o       (byp_w_data),
-      .w_strb_o       (byp_w_strb),
-      .b_valid_i      (byp_b_valid),
-      .b_order_i      (byp_b_order),
-      .b_resp_i       (byp_b_resp)
   );
 
   // CBO COMPLETION
@@ -708,95 +468,11 @@ module dz_l2_cache #(
       .gnt_err_o       (cbo_gnt_err)
   );
 
-  // ACE MASTER AND SNOOP UNIT
-  ace_req_t            master_req;
-  logic                dvm_cmp_valid;
-  logic                dvm_cmp_ready;
+  // MSHR FILE, EVICTION BUFFER, SNOOP UNIT, BYPASS AND ACE MASTER
   logic                rack_push;
   logic [LineAddr-1:0] rack_line;
   logic [LineAddr-1:0] rack_pend_line;
   logic                rack_pend_hit;
-
-  dz_ace_master #(
-      .Cfg      (Cfg),
-      .ace_req_t(ace_req_t),
-      .ace_rsp_t(ace_rsp_t),
-      .ar_chan_t(l2_ace_ar_chan_t),
-      .aw_chan_t(l2_ace_aw_chan_t),
-      .w_chan_t (l2_ace_w_chan_t),
-      .r_chan_t (l2_ace_r_chan_t),
-      .b_chan_t (l2_ace_b_chan_t)
-  ) u_ace (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_n),
-      .ace_req_o       (master_req),
-      .ace_rsp_i       (ace_rsp_i),
-      .mshr_ar_valid_i (mshr_ar_valid),
-      .mshr_ar_ready_o (mshr_ar_ready),
-      .mshr_ar_idx_i   (mshr_ar_idx),
-      .mshr_ar_line_i  (mshr_ar_line),
-      .mshr_ar_op_i    (mshr_ar_op),
-      .mshr_r_valid_o  (mshr_r_valid),
-      .mshr_r_ready_i  (mshr_r_ready),
-      .mshr_r_idx_o    (mshr_r_idx),
-      .mshr_r_data_o   (mshr_r_data),
-      .mshr_r_resp_o   (mshr_r_resp),
-      .mshr_r_last_o   (mshr_r_last),
-      .evict_aw_valid_i(ev_aw_valid),
-      .evict_aw_ready_o(ev_aw_ready),
-      .evict_aw_idx_i  (ev_aw_idx),
-      .evict_aw_line_i (ev_aw_line),
-      .evict_aw_op_i   (ev_aw_op),
-      .evict_w_valid_i (ev_w_valid),
-      .evict_w_ready_o (ev_w_ready),
-      .evict_w_data_i  (ev_w_data),
-      .evict_w_strb_i  (ev_w_strb),
-      .evict_w_last_i  (ev_w_last),
-      .evict_b_valid_o (ev_b_valid),
-      .evict_b_idx_o   (ev_b_idx),
-      .evict_b_resp_o  (ev_b_resp),
-      .cmo_ar_valid_i  (cmo_valid),
-      .cmo_ar_ready_o  (cmo_ready),
-      .cmo_ar_line_i   (cmo_line),
-      .cmo_ar_op_i     (cmo_op),
-      .cmo_done_o      (cmo_done),
-      .cmo_err_o       (cmo_err),
-      .dvm_cmp_valid_i (dvm_cmp_valid),
-      .dvm_cmp_ready_o (dvm_cmp_ready),
-      .byp_ar_valid_i  (byp_ar_valid),
-      .byp_ar_ready_o  (byp_ar_ready),
-      .byp_ar_addr_i   (byp_ar_addr),
-      .byp_ar_size_i   (byp_ar_size),
-      .byp_ar_lock_i   (byp_ar_lock),
-      .byp_ar_cache_i  (byp_ar_cache),
-      .byp_ar_domain_i (byp_ar_domain),
-      .byp_ar_order_i  (byp_ar_order),
-      .byp_r_valid_o   (byp_r_valid),
-      .byp_r_order_o   (byp_r_order),
-      .byp_r_data_o    (byp_r_data),
-      .byp_r_resp_o    (byp_r_resp),
-      .byp_aw_valid_i  (byp_aw_valid),
-      .byp_aw_ready_o  (byp_aw_ready),
-      .byp_aw_addr_i   (byp_aw_addr),
-      .byp_aw_size_i   (byp_aw_size),
-      .byp_aw_lock_i   (byp_aw_lock),
-      .byp_aw_cache_i  (byp_aw_cache),
-      .byp_aw_domain_i (byp_aw_domain),
-      .byp_aw_order_i  (byp_aw_order),
-      .byp_w_valid_i   (byp_w_valid),
-      .byp_w_ready_o   (byp_w_ready),
-      .byp_w_data_i    (byp_w_data),
-      .byp_w_strb_i    (byp_w_strb),
-      .byp_b_valid_o   (byp_b_valid),
-      .byp_b_order_o   (byp_b_order),
-      .byp_b_resp_o    (byp_b_resp),
-      .rack_push_i     (rack_push),
-      .rack_idx_i      (mshr_cmd_idx),
-      .rack_line_i     (rack_line),
-      .rack_pend_line_i(rack_pend_line),
-      .rack_pend_hit_o (rack_pend_hit)
-  );
-
   logic                snp_valid;
   logic                snp_ready;
   logic [SlotBits-1:0] snp_slot;
@@ -807,77 +483,136 @@ module dz_l2_cache #(
   logic                snp_rsp_retry;
   logic [4:0]          snp_rsp_cr;
   logic [LineBits-1:0] snp_rsp_data;
-  logic                snp_cr_valid;
-  l2_ace_cr_chan_t     snp_cr;
-  logic                snp_cd_valid;
-  l2_ace_cd_chan_t     snp_cd;
-  logic                snp_ac_ready;
-  logic                snp_tlbm_valid;
+  logic                ac_push;
 
-  dz_snoop_unit #(
-      .Cfg      (Cfg),
-      .ac_chan_t(l2_ace_ac_chan_t),
-      .cr_chan_t(l2_ace_cr_chan_t),
-      .cd_chan_t(l2_ace_cd_chan_t),
-      .dvm_msg_t(dvm_msg_t)
-  ) u_snoop (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_n),
-      .ac_valid_i      (ace_rsp_i.ac_valid),
-      .ac_ready_o      (snp_ac_ready),
-      .ac_i            (ace_rsp_i.ac),
-      .cr_valid_o      (snp_cr_valid),
-      .cr_ready_i      (ace_rsp_i.cr_ready),
-      .cr_o            (snp_cr),
-      .cd_valid_o      (snp_cd_valid),
-      .cd_ready_i      (ace_rsp_i.cd_ready),
-      .cd_o            (snp_cd),
-      .req_valid_o     (snp_valid),
-      .req_ready_i     (snp_ready),
-      .req_slot_o      (snp_slot),
-      .req_line_o      (snp_line),
-      .req_snoop_o     (snp_type),
-      .rsp_valid_i     (snp_rsp_valid),
-      .rsp_slot_i      (snp_rsp_slot),
-      .rsp_retry_i     (snp_rsp_retry),
-      .rsp_cr_i        (snp_rsp_cr),
-      .rsp_data_i      (snp_rsp_data),
-      .pend_valid_o    (snp_pend_valid),
-      .pend_line_o     (snp_pend_line),
-      .cr_pend_valid_o (snp_cr_pend_valid),
-      .cr_pend_line_o  (snp_cr_pend_line),
-      .tlbm_valid_o    (snp_tlbm_valid),
-      .tlbm_ready_i    (tlbm_ready_i),
-      .tlbm_o          (tlbm_o),
-      .tlbm_sync_done_i(tlbm_sync_done_i),
-      .dvm_cmp_valid_o (dvm_cmp_valid),
-      .dvm_cmp_ready_i (dvm_cmp_ready)
+  dz_cache_outer #(
+      .Cfg         (Cfg),
+      .ace_req_t   (ace_req_t),
+      .ace_rsp_t   (ace_rsp_t),
+      .dvm_msg_t   (dvm_msg_t),
+      .BypassCfg   (BypassCfg),
+      .byp_ld_req_t(l2_uc_ld_req_t),
+      .byp_st_req_t(l2_uc_st_req_t),
+      .byp_ld_rsp_t(l2_uc_ld_rsp_t),
+      .byp_st_rsp_t(l2_uc_st_rsp_t),
+      .PostedStores(1'b0)
+  ) u_outer (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_n),
+      .port_rst_ni        (rst_ni),
+      .ace_req_o          (ace_req_o),
+      .ace_rsp_i          (ace_rsp_i),
+      .ac_push_o          (ac_push),
+      .tlbm_valid_o       (tlbm_valid_o),
+      .tlbm_ready_i       (tlbm_ready_i),
+      .tlbm_o             (tlbm_o),
+      .tlbm_sync_done_i   (tlbm_sync_done_i),
+      .evict_notify_i     (evict_notify),
+      .mshr_valid_o       (mshr_valid),
+      .mshr_op_o          (mshr_op),
+      .mshr_phase_o       (mshr_phase),
+      .mshr_upgrade_o     (),
+      .mshr_lost_o        (mshr_lost),
+      .mshr_store_o       (),
+      .mshr_mp_lk_line_i  (mshr_lk_line),
+      .mshr_mp_lk_hit_o   (mshr_lk_hit),
+      .mshr_mp_lk_idx_o   (mshr_lk_idx),
+      .mshr_lp_lk_line_i  ('0),
+      .mshr_lp_lk_hit_o   (),
+      .mshr_lp_lk_idx_o   (),
+      .mshr_rsv_set_i     (mshr_rsv_set),
+      .mshr_rsv_way_mask_o(mshr_rsv_mask),
+      .mshr_free_valid_o  (mshr_free_valid),
+      .mshr_free_idx_o    (mshr_free_idx),
+      .mshr_free_count_o  (),
+      .mshr_cmd_valid_i   (mshr_cmd_valid),
+      .mshr_cmd_op_i      (mshr_cmd_op),
+      .mshr_cmd_idx_i     (mshr_cmd_idx),
+      .mshr_cmd_line_i    (mshr_cmd_line),
+      .mshr_cmd_way_i     (mshr_cmd_way),
+      .mshr_cmd_req_op_i  (mshr_cmd_req),
+      .mshr_cmd_prefetch_i(1'b0),
+      .mshr_cmd_store_i   (1'b0),
+      .fl_wr_valid_o      (fl_wr_valid),
+      .fl_wr_ready_i      (fl_wr_ready),
+      .fl_wr_set_o        (fl_wr_set),
+      .fl_wr_way_o        (fl_wr_way),
+      .fl_wr_bank_mask_o  (fl_wr_banks),
+      .fl_wr_data_o       (fl_wr_data),
+      .fl_wr_poison_o     (fl_wr_poison),
+      .inst_valid_o       (inst_valid),
+      .inst_ready_i       (inst_ready),
+      .inst_idx_o         (inst_idx),
+      .inst_line_o        (inst_line),
+      .inst_way_o         (inst_way),
+      .inst_state_o       (inst_state),
+      .inst_err_o         (inst_err),
+      .ev_alloc_valid_i   (ev_alloc_valid),
+      .ev_alloc_line_i    (ev_alloc_line),
+      .ev_alloc_state_i   (ev_alloc_state),
+      .ev_alloc_op_i      (ev_alloc_op),
+      .ev_alloc_data_i    (ev_alloc_data),
+      .ev_alloc_poison_i  (ev_alloc_poison),
+      .ev_alloc_keep_i    (ev_alloc_keep),
+      .ev_alloc_idx_o     (ev_alloc_idx),
+      .ev_free_count_o    (ev_free_count),
+      .ev_lk_line_i       (ev_lk_line),
+      .ev_lk_hit_o        (ev_lk_hit),
+      .ev_lk_idx_o        (ev_lk_idx),
+      .ev_lk_state_o      (ev_lk_state),
+      .ev_lk_committed_o  (ev_lk_committed),
+      .ev_valid_o         (ev_valid),
+      .ev_line_o          (ev_line),
+      .ev_keep_o          (ev_keep),
+      .ev_snp_valid_i     (ev_snp_valid),
+      .ev_snp_idx_i       (ev_snp_idx),
+      .ev_snp_cmd_i       (ev_snp_cmd),
+      .ev_snp_data_o      (ev_snp_data),
+      .pipe_snoop_valid_i (pipe_snoop_valid),
+      .pipe_snoop_line_i  (pipe_snoop_line),
+      .ev_done_valid_o    (ev_done_valid),
+      .ev_done_idx_o      (ev_done_idx),
+      .ev_done_line_o     (ev_done_line),
+      .ev_done_op_o       (),
+      .ev_done_err_o      (ev_done_err),
+      .ev_done_cancel_o   (ev_done_cancel),
+      .cmo_valid_i        (cmo_valid),
+      .cmo_ready_o        (cmo_ready),
+      .cmo_line_i         (cmo_line),
+      .cmo_op_i           (cmo_op),
+      .cmo_done_o         (cmo_done),
+      .cmo_err_o          (cmo_err),
+      .rack_push_i        (rack_push),
+      .rack_line_i        (rack_line),
+      .rack_pend_line_i   (rack_pend_line),
+      .rack_pend_hit_o    (rack_pend_hit),
+      .byp_ld_valid_i     (byp_ld_valid),
+      .byp_ld_ready_o     (byp_ld_ready),
+      .byp_ld_req_i       (byp_ld_req),
+      .byp_st_valid_i     (byp_st_valid),
+      .byp_st_ready_o     (byp_st_ready),
+      .byp_st_req_i       (byp_st_req),
+      .byp_ld_rsp_valid_o (byp_ld_rsp_valid),
+      .byp_ld_rsp_o       (byp_ld_rsp),
+      .byp_st_rsp_valid_o (byp_st_rsp_valid),
+      .byp_st_rsp_o       (byp_st_rsp),
+      .byp_wr_pending_o   (),
+      .byp_rd_err_o       (byp_rd_err),
+      .byp_rd_err_addr_o  (byp_rd_err_addr),
+      .byp_wr_err_o       (byp_wr_err),
+      .byp_wr_err_addr_o  (byp_wr_err_addr),
+      .byp_wr_err_posted_o(),
+      .snp_valid_o        (snp_valid),
+      .snp_ready_i        (snp_ready),
+      .snp_slot_o         (snp_slot),
+      .snp_line_o         (snp_line),
+      .snp_type_o         (snp_type),
+      .snp_rsp_valid_i    (snp_rsp_valid),
+      .snp_rsp_slot_i     (snp_rsp_slot),
+      .snp_rsp_retry_i    (snp_rsp_retry),
+      .snp_rsp_cr_i       (snp_rsp_cr),
+      .snp_rsp_data_i     (snp_rsp_data)
   );
-
-  // Every valid, ready and acknowledge of the ACE port is gated by the reset input, because
-  // flops hold unknown values before the first clock edge of a reset.
-  always_comb begin
-    ace_req_o          = master_req;
-    ace_req_o.ac_ready = snp_ac_ready;
-    ace_req_o.cr_valid = snp_cr_valid;
-    ace_req_o.cr       = snp_cr;
-    ace_req_o.cd_valid = snp_cd_valid;
-    ace_req_o.cd       = snp_cd;
-    if (!rst_ni) begin
-      ace_req_o.aw_valid = 1'b0;
-      ace_req_o.w_valid  = 1'b0;
-      ace_req_o.b_ready  = 1'b0;
-      ace_req_o.ar_valid = 1'b0;
-      ace_req_o.r_ready  = 1'b0;
-      ace_req_o.ac_ready = 1'b0;
-      ace_req_o.cr_valid = 1'b0;
-      ace_req_o.cd_valid = 1'b0;
-      ace_req_o.rack     = 1'b0;
-      ace_req_o.wack     = 1'b0;
-    end
-  end
-
-  assign tlbm_valid_o = snp_tlbm_valid && rst_ni;
 
   // INNER PORTS
   logic [Ports-1:0]        port_acq_valid;
@@ -1079,10 +814,8 @@ module dz_l2_cache #(
   logic                 early_valid;
   dz_prb_op_e           early_op;
   logic [SlotBits-1:0]  ac_slot_q;
-  logic                 ac_push;
   dz_inner_pkg::dz_dir_req_e ac_kind;
 
-  assign ac_push = ace_rsp_i.ac_valid && snp_ac_ready;
   assign ac_kind = dz_inner_pkg::dz_dir_snoop_kind(ace_rsp_i.ac.snoop);
 
   always_ff @(posedge clk_i or negedge rst_n) begin

@@ -50,6 +50,8 @@ Units
      - ``dz_apb_*``
      - APB registers, error log, interrupt
 
+Both tops instantiate ``dz_cache_outer`` (in ``rtl/top``), which wires the MSHR file, the eviction buffer, the snoop unit, the uncached bypass and the ACE master to each other and gates the ACE valids, readies and acknowledges with the reset input. The tops connect it to their own pipelines and arrays. Instance paths of the arrays (``u_data``, ``u_tag_load``, ``u_tag_main``, ``u_tag``) stay directly under each top.
+
 Shared primitives (``dz_sram_sp``, ``dz_sram_1r1w``, ``dz_fifo``, ``dz_rr_arb``, ``dz_secded_enc``, ``dz_secded_dec``, ``dz_rst_sync``, ``dz_clk_gate``) live in ``rtl/prim``. RAMs are reached only through the two SRAM wrappers, which have a behavioral model for simulation and map arrays over 4,096 bits onto the ASAP7 fakeram (one-port) and fakeregfile (1R1W) macros for synthesis.
 
 Arrays

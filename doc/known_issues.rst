@@ -15,8 +15,6 @@ Failing tests
      - Reason
    * - ``top_b4_long_mix``
      - in the last run, on the RTL before RACKs were put in R-last order, the load-order errors were gone but the run hung at cycle 151,220: a CBO_ZERO of core 0 (issued in cycle 103,862) was never answered although its MakeUnique completed and its line was installed UniqueDirty. It was not being retried for an older load of its line. Not traced further, and not rerun on the merged RTL
-   * - ``top_long_errors``
-     - a device load returns bytes that only a failed device SC of the same core wrote, so the failed SC's write reached memory (seed 1008, cycle 38,446 on the merged RTL: an LR of 0x901014 returns a byte of a failed SC). The test got past its earlier ACE checker stop when RACKs were put in R-last order, and this is the first failure after it. Not yet traced
    * - ``top_b2_m_stranded_store``
      - at build 2 a fence after a store whose line was taken by a ReadUnique snoop just after its fill (the store had drained, the snoop took the data with PassDirty) is not answered within 4,000 cycles. At build 0 the same test passes. Not yet traced
    * - ``l2tb_snoop_idle_b1``
@@ -76,6 +74,6 @@ Not built or not measured
 - Line and branch coverage has not been measured (``make coverage`` was not run), so the 90% coverage aim of the sign-off rules is not shown, and ``.ci/run`` does not run it. Mutant rows 6, 11 and 19 are held out of CI for want of a test that catches them (``doc/mutants.rst``). The draw put no row on the scrubber (``dz_data_scrub``), so it has no mutant row.
 - The MSHR retirement bound that the pipeline model checks has no top-level test, because an MSHR being freed is not seen at the ports. It is asserted in the MSHR file (the install frees or reissues its entry in its own stage 3), and that assertion runs in every simulation that includes the MSHR file.
 - The replay queue's same-word load order (a load waits for older loads of its core word) is checked at the top level only. The unit test and the proof harness give their requests different words or four words at random, and neither asserts the order itself.
-- The L1 and L2 tops repeat large wiring blocks (the instantiation of the shared units), and the L2 main pipe (``dz_pipe_l2_main_decide.sv``) repeats parts of the lookup of the L1 main pipe. A shared unit-wiring layer would remove most of it.
+- The L1 and L2 tops repeat large wiring blocks (the instantiation of the shared units), and the L2 main pipe (``dz_pipe_l2_main_lookup.sv``) repeats parts of the lookup of the L1 main pipe. A shared unit-wiring layer would remove most of it.
 - The L2 rumur model has one line, so the design-review case R7 (releases stuck behind acquires of other lines) is not model-checked, and it has no errors, reset, CBOs or uncached accesses (``doc/protocol_model.rst``).
 - The L2 testbench judges inclusion from the ports only. A clean line can leave an L2 without an ACE transaction, so an L1 that keeps a line its L2 dropped silently is seen only at the next snoop, writeback or grant of that line. It drives no DVM messages. Only the ECC and flush tests drive APB, and the random tests inject no array errors. The ECC tests find a line's way by matching its latest data in the data RAMs, and they take the data bits of each 72-bit code word to be its low 64 bits.

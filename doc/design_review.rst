@@ -129,3 +129,23 @@ Second review
      - high, silent corruption
      - CR waits until all data to be transferred has passed ECC, and probe answers carry a poison flag. Probes for such snoops leave in the cycle after AC to keep the 8-cycle figure.
      - ``l2tb_s6_poison_b1`` for poisoned L1 answers and an uncorrectable word in the L2's copy (fails on the ACE monitor, see known issues), and ``l2_smoke_b1`` for poisoned L1 answers
+
+Protocol model findings
+=======================
+
+The rumur models found further cases while they were written (protocol models, Counterexamples). Each changed the specification. This table lists those with a directed test at the top level.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 34 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - M1
+     - An early probe of a snoop reaches an L1 just after it put the line. The L1 answers without data and asks for the line again, the L2 grants it, and the late answer then clears the L1's presence bit, so a later probe or victim misses that copy.
+     - high, inclusion lost
+     - The L2 grants a line to an L1 only when no probe of that line to that L1 waits for its answer.
+     - ``l2tb_grant_after_answer_b1``, and in every L2 top-level test the check that no line grant begins while a probe of the line to that L1 is unanswered

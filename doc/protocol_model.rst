@@ -404,6 +404,8 @@ fix switch was turned off. Each led to one of the decisions above.
   reaches L1-A just after A evicted X. A answers without data and asks for
   X again, the L2 grants X to A, and then takes the answer, which clears
   A's presence bit. The L2 now grants only with no probe of that L1 open.
+  The L2 top-level test ``l2tb_grant_after_answer_b1`` drives this
+  sequence at the ports, with A holding its answer back for 40 cycles.
 
 With a fix switch turned off, rumur finds these counterexamples (the
 traces are in ``build/murphi/<config>.<switch>.log``):

@@ -324,6 +324,91 @@
       final_check();
     endtask
 
+    // GRANT AFTER THE PROBE ANSWER
+    // L1 0 puts a line, an ACE snoop's early probe of the line reaches it, and L1 0 asks for the
+    // line again while it holds back its answer (without data) for AnswerHold cycles. The grant
+    // must follow the answer, and the L2 must still list L1 0 afterwards: a Unique request of the
+    // other L1 of that L2 has to probe L1 0 before its grant.
+    localparam int unsigned AnswerHold = 40;
+
+    task t_grant_after_answer();
+      logic [3:0] kinds[6] = '{AcSnoopReadShared, AcSnoopReadUnique, AcSnoopCleanShared,
+                               AcSnoopCleanInvalid, AcSnoopReadOnce, AcSnoopMakeInvalid};
+      int held_back;
+      int reprobed;
+      u_ic.set_mode_fast();
+      quiet_agents(1);
+      held_back = 0;
+      reprobed = 0;
+      for (int round = 0; round < 18; round++) begin
+        addr_t line;
+        int seen;
+        int n;
+        longint probed;
+        longint answered;
+        l2tb_job j;
+        line = next_line();
+        setup(0, line, (round % 2 == 0) ? SET_L1_CLEAN : SET_L1_SHARED);
+        do_job(0, J_PUT, line);
+        wait_all_idle();
+
+        agent_prb_delay_min[0] = AnswerHold;
+        agent_prb_delay_max[0] = AnswerHold;
+        seen = probes_seen[0];
+        fork
+          phantom(line, kinds[round % 6]);
+        join_none
+        n = 0;
+        while (!(probes_seen[0] != seen && probe_last_line[0] == line) && n < 200) begin
+          @(posedge clk);
+          n++;
+        end
+        if (probes_seen[0] == seen || probe_last_line[0] != line) begin
+          fail($sformatf("grant after answer, round %0d: snoop %b of line %h did not probe L1 0",
+                         round, kinds[round % 6], line));
+          wait fork;
+          continue;
+        end
+        probed = longint'(cycle);
+        cycles(round % 3);
+        j = get(0, DZ_ACQ_GET_SHARED, line);
+        wait_job(j);
+        wait fork;
+        wait_all_idle();
+        agent_prb_delay_min[0] = 1;
+        agent_prb_delay_max[0] = 1;
+        answered = probe_answered[0][line];
+        $display("snoop %b, line %h: probe of L1 0 at %0d, its answer at %0d, request at %0d, grant at %0d",
+                 kinds[round % 6], line, probed, answered, j.acq_cycle, j.gnt_cycle);
+        if (j.acq_cycle < answered) begin
+          held_back++;
+          if (j.gnt_cycle <= answered) begin
+            fail($sformatf("line %h granted to L1 0 at %0d before its probe answer at %0d", line,
+                           j.gnt_cycle, answered));
+          end
+        end
+
+        // L1 0 must still be listed
+        if (state_of(0, line) != L1_I) begin
+          l2tb_job u;
+          int probes_before;
+          probes_before = agent_probes[0];
+          u = get(1, (state_of(1, line) == L1_S) ? DZ_ACQ_UPGRADE : DZ_ACQ_GET_UNIQUE, line);
+          wait_job(u);
+          if (state_of(0, line) != L1_I) begin
+            fail($sformatf("line %h: L1 0 kept its copy after L1 1 was granted it Unique", line));
+          end else if (agent_probes[0] != probes_before) begin
+            reprobed++;
+          end
+        end
+        drop_everywhere(line);
+      end
+      $display("grant after answer: %0d of 18 requests taken while the probe answer was held back, %0d later Unique grants probed L1 0",
+               held_back, reprobed);
+      if (held_back == 0) fail("no request of L1 0 was taken while its probe answer was held back");
+      final_check();
+    endtask
+
     // S5: A PENDING PUT IS SENT BEFORE THE PROBE ANSWER
     task t_s5_put_before_answer();
       logic [3:0] kinds[4] = '{AcSnoopReadUnique, AcSnoopReadShared, AcSnoopCleanShared,

@@ -324,6 +324,17 @@ module dz_l2tb_l1 #(
   endfunction
 
   // GRANTS
+  // A line is never granted while a probe of it to this L1 waits for its answer
+  function automatic void line_grant_begins(acq_rec r);
+    if (probes_open[Agent].exists(r.line)) begin
+      fail($sformatf("L1 %0d: %s %h granted while %0d probes of the line wait for their answer",
+                     Agent, r.op.name(), r.line, probes_open[Agent][r.line]));
+    end
+    if (probe_answered[Agent].exists(r.line) && probe_answered[Agent][r.line] >= r.hs_cycle) begin
+      grants_after_answer[Agent]++;
+    end
+  endfunction
+
   function automatic void schedule_ack(addr_t line);
     longint due;
     due = longint'(cycle) + longint'(rand_between(0, agent_ack_delay_max[Agent]));
@@ -513,6 +524,7 @@ module dz_l2tb_l1 #(
       rel_in_msg = 1'b0;
       held[Agent].delete();
       receiving[Agent].delete();
+      probes_open[Agent].delete();
       agent_first_ready[Agent] = -1;
       agent_first_hs[Agent] = -1;
     end else begin
@@ -545,6 +557,9 @@ module dz_l2tb_l1 #(
           if (r.beats == 0) begin
             r.first_beat = longint'(cycle);
             if (rsp_i.gnt.op == DZ_GNT_DATA) receiving[Agent][r.line] = 1;
+            if (r.op inside {DZ_ACQ_GET_SHARED, DZ_ACQ_GET_UNIQUE, DZ_ACQ_UPGRADE, DZ_ACQ_ZERO}) begin
+              line_grant_begins(r);
+            end
           end
           if (r.beats < Beats) r.data[r.beats*WordBits+:WordBits] = rsp_i.gnt.data;
           r.beats++;
@@ -573,6 +588,13 @@ module dz_l2tb_l1 #(
           put_open[beat.line]--;
           if (put_open[beat.line] == 0) put_open.delete(beat.line);
         end
+        if (beat.last && (beat.op == DZ_REL_ACK || beat.op == DZ_REL_ACK_DATA)) begin
+          probe_answered[Agent][beat.line] = longint'(cycle);
+          if (probes_open[Agent].exists(beat.line)) begin
+            probes_open[Agent][beat.line]--;
+            if (probes_open[Agent][beat.line] == 0) probes_open[Agent].delete(beat.line);
+          end
+        end
         next.rel_valid = 1'b0;
       end
 
@@ -590,6 +612,8 @@ module dz_l2tb_l1 #(
                          Agent, p.op.name(), p.line));
         end
         probes_seen[Agent]++;
+        probes_open[Agent][p.line] = probes_open[Agent].exists(p.line) ?
+                                     probes_open[Agent][p.line] + 1 : 1;
         probe_last_line[Agent] = p.line;
         probe_last_op[Agent] = p.op;
         agent_probes[Agent]++;

@@ -104,6 +104,9 @@ package dz_l2tb_pkg;
   int     probes_seen[MaxAgents];
   addr_t  probe_last_line[MaxAgents];
   dz_prb_op_e probe_last_op[MaxAgents];
+  int     probes_open[MaxAgents][addr_t];      // probes of the line without their last answer transfer
+  longint probe_answered[MaxAgents][addr_t];   // last answer transfer of a probe of the line
+  longint grants_after_answer[MaxAgents];      // line grants whose request was taken before an answer of the line
 
   function automatic l1_state_e state_of(int unsigned agent, addr_t line);
     return held[agent].exists(line) ? held[agent][line].state : L1_I;
@@ -117,6 +120,7 @@ package dz_l2tb_pkg;
     for (int unsigned a = 0; a < MaxAgents; a++) begin
       held[a].delete();
       receiving[a].delete();
+      probes_open[a].delete();
     end
   endfunction
 

@@ -279,8 +279,13 @@
       if (ic_problems != 0) fail($sformatf("interconnect and checker reported %0d problems",
                                            ic_problems));
       model.report();
-      $display("CHECKS inclusion %0d, snoop data %0d, memory after snoop rounds %0d",
-               inclusion_checks, snoop_data_checks, phantom_checks);
+      begin
+        longint behind;
+        behind = 0;
+        for (int a = 0; a < int'(Agents); a++) behind += grants_after_answer[a];
+        $display("CHECKS inclusion %0d, snoop data %0d, memory after snoop rounds %0d, line grants behind a probe answer %0d",
+                 inclusion_checks, snoop_data_checks, phantom_checks, behind);
+      end
       for (int a = 0; a < int'(Agents); a++) begin
         $display("L1 %0d: %0d loads, %0d stores, %0d grants, %0d puts, %0d probes", a,
                  agent_loads[a], agent_stores[a], agent_grants[a], agent_puts[a],
@@ -405,6 +410,7 @@
         "r10":        t_r10_snoop_probe();
         "s2":         t_s2_grant_after_probe();
         "s5":         t_s5_put_before_answer();
+        "answer":     t_grant_after_answer();
         "s6":         t_s6_poison();
         "cbo":        t_cbo();
         "uncached":   t_uncached();

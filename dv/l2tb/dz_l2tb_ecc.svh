@@ -581,20 +581,40 @@
         end
       end
 
-      // A clean flush keeps the lines, so a Get of a line L2 0 held is a hit
+      // A clean flush keeps the lines, so a Get of a line that L2 0 held clean or dirty, or that
+      // an L1 held dirty, is a hit afterwards. The lines sit in sets of their own, so no victim
+      // can take them.
       if ($test$plusargs("check_kept")) begin
-        int kept;
-        kept = 0;
-        foreach (pool[k]) begin
+        addr_t lines[$];
+        int examined;
+        int hits;
+        for (int k = 0; k < 8; k++) begin
+          addr_t line;
+          line = far_line(k + 8);
+          setup(0, line, (k % 4 == 3) ? SET_L1_DIRTY : (k % 2 == 0) ? SET_L2_CLEAN : SET_L2_DIRTY);
+          if (l2_state(0, line) != L1_I) lines.push_back(line);
+        end
+        flush(0, 1'b0);
+        examined = 0;
+        hits = 0;
+        foreach (lines[k]) begin
           int fetched;
-          if (l2_state(0, pool[k]) == L1_I || kept == 4) continue;
-          kept++;
-          fetched = fetches(0, pool[k]);
-          get_expect(0, DZ_ACQ_GET_SHARED, pool[k], DZ_ERR_NONE, "Get after a clean flush");
-          if (fetches(0, pool[k]) != fetched) begin
-            fail($sformatf("line %h left L2 0 in a clean flush", pool[k]));
+          examined++;
+          if (mem_line(lines[k]) != latest(lines[k])) begin
+            fail($sformatf("after a clean flush memory of line %h is %s, latest %s", lines[k],
+                           line_hex(mem_line(lines[k])), line_hex(latest(lines[k]))));
+          end
+          fetched = fetches(0, lines[k]);
+          get_expect(1, DZ_ACQ_GET_SHARED, lines[k], DZ_ERR_NONE, "Get after a clean flush");
+          if (fetches(0, lines[k]) != fetched) begin
+            fail($sformatf("line %h left L2 0 in a clean flush", lines[k]));
+          end else begin
+            hits++;
           end
         end
+        $display("flush: %0d lines held by L2 0 before a clean flush examined, %0d of them hits after it",
+                 examined, hits);
+        if (examined == 0) fail("no line was held by L2 0 at its clean flush, so none was examined");
       end
 
       for (int c = 0; c < int'(NumL2s); c++) flush(c, 1'b1);

@@ -245,6 +245,7 @@ module dz_l2tb_l1 #(
   // The step a job takes now: 1 when it finished
   // One load, store or zero is performed a cycle, so the scoreboard sees them in order
   bit performed;
+  bit zero_granted;  // a Zero was performed at its grant this cycle
 
   function automatic bit try_job(l2tb_job j, ref acq_rec want);
     addr_t line;
@@ -415,6 +416,7 @@ module dz_l2tb_l1 #(
         if (err == DZ_ERR_NONE) begin
           install(r.line, L1_U, 1'b1, '0);
           perform_zero(j, r.line);
+          zero_granted = 1'b1;
           check_grant_inclusion(Agent, r.line, 1'b1);
         end
         schedule_ack(r.line);
@@ -522,6 +524,7 @@ module dz_l2tb_l1 #(
       window.delete();
       for (int i = 0; i < Tags; i++) tag_used[i] = 1'b0;
       rel_in_msg = 1'b0;
+      zero_granted = 1'b0;
       held[Agent].delete();
       receiving[Agent].delete();
       probes_open[Agent].delete();
@@ -637,7 +640,8 @@ module dz_l2tb_l1 #(
         window.push_back(agent_jobs[Agent].pop_front());
       end
       want = null;
-      performed = 1'b0;
+      performed = zero_granted;
+      zero_granted = 1'b0;
       for (int i = 0; i < window.size(); i++) begin
         bit blocked;
         blocked = 1'b0;

@@ -327,6 +327,8 @@ package dz_l2tb_pkg;
     if (!obs_reads[l2].exists(id) || obs_reads[l2][id].size() == 0) return;
     rd = obs_reads[l2][id].pop_front();
     obs_rack_due[l2].push_back(rd.line);
+    if (rd.kind != OBS_NONE) note($sformatf("L2 %0d: %s of line %h answered %b", l2,
+                                            rd.kind.name(), rd.line, resp));
     if (resp[1] && !resp[RrespPassDirty]) begin
       if (rd.kind == OBS_CLEAN_INVALID) l2_set(l2, rd.line, L1_I);
       return;
@@ -351,6 +353,7 @@ package dz_l2tb_pkg;
     nc_open(l2, id, 1'b1);
     if (!(domain == AxDomainInner || domain == AxDomainOuter)) return;
     line = line_of(addr);
+    note($sformatf("L2 %0d: AW snoop %b of line %h", l2, snoop, line));
     if (snoop == AwSnoopWriteBack || snoop == AwSnoopEvict) begin
       check_l1s_invalid(l2, line, snoop == AwSnoopEvict ? "Evict" : "WriteBack");
       l2_set(l2, line, L1_I);
@@ -403,6 +406,8 @@ package dz_l2tb_pkg;
     s = obs_ac[l2].pop_front();
     s.cr = cr;
     s.cr_cycle = longint'(cycle);
+    note($sformatf("L2 %0d: snoop %b of line %h (AC at %0d) answered %b", l2, s.snoop, s.line,
+                   s.ac_cycle, cr));
     if (cr[CrError]) poisoned_line[s.line] = 1'b1;
     obs_answered[l2].push_back(s);
     if (obs_answered[l2].size() > 64) void'(obs_answered[l2].pop_front());

@@ -175,12 +175,20 @@ module dz_l2tb_top #(
     .ace_rsp_o(ace_rsp)
   );
 
-  // Memory after a CBO: a version of the line at least as new as the request
+  // Memory after a CBO: a version of the line at least as new as the request. Dirty data that
+  // a cleaning snoop passed is written to memory when the interconnect resolves that snoop's
+  // round, which may come after the CBO's acknowledge, so the check waits while a coherent read
+  // of the line is open in the interconnect.
   always @(negedge clk) begin
+    mem_check_t later[$];
     while (mem_checks.size() != 0) begin
       mem_check_t c;
       line_t mem_line;
       c = mem_checks.pop_front();
+      if (u_ic.line_lock.exists(c.line[Cfg.pa_bits-1:0])) begin
+        later.push_back(c);
+        continue;
+      end
       mem_line = line_t'(u_ic.mem_read_line(c.line[Cfg.pa_bits-1:0]));
       if (version_known(c.line) && !poisoned_line.exists(c.line) &&
           !version_in_window(c.line, mem_line, c.from, longint'(cycle))) begin
@@ -188,6 +196,7 @@ module dz_l2tb_top #(
                        c.what, line_hex(mem_line), line_hex(latest(c.line))));
       end
     end
+    mem_checks = later;
   end
 
   // TEST PROGRAM

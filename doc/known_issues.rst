@@ -24,7 +24,7 @@ Failing tests
    * - ``l2tb_rand_full_b1_s105``, ``l2tb_rand_full_b5_s505``
      - with CBOs and NC accesses in the mix, a load of an L1 returns the zeros of a Zero of the same L1 that is younger than the load (the signature of the L1 top's CBO_ZERO failures above), and at the end a byte written by two Zeros holds the older one. With other seeds (106 at build 1) an Upgrade is acknowledged without data to an L1 that no longer holds the line. Not yet traced. Seed 105 at build 1 also stops on the ACE master's assertion of one transaction per line: a CBO Clean is acknowledged when its CleanShared's R arrives, and the line, no longer held back as the CBO's, is chosen as a victim whose AW goes out before the RACK of that CleanShared, which waits in the RACK queue behind earlier reads
    * - ``l2tb_flush_keep_b1``
-     - a whole-cache flush with INVALIDATE 0 must keep the lines it cleans, as the FLUSH register gives, so a later Get of a line the L2 held is a hit. The test passed in its last run, but it neither prints nor asserts how many lines its kept-line check found, so the pass may not have tested anything. It stays on the list until the check is shown to have run
+     - a whole-cache flush with INVALIDATE 0 must keep the lines it cleans, as the FLUSH register gives, so a later Get of a line the L2 held is a hit. The check examines eight lines set up in sets of their own just before a clean flush of L2 0. In the last run (seed 46) the four clean lines were hits, but the three lines dirty in the L2 and the one dirty in an L1 were written back and invalidated, so their next Get fetched them again. Keeping dirty lines with INVALIDATE 0 is not built in the L2
    * - ``l2tb_ecc_double_rand_b1``
      - with double-bit flips under random traffic the inclusion check fails from cycle 3374 of seed 45: L1 1 keeps a Shared copy of line 0x240140 that L2 0 does not hold on ACE. In the trace, L2 0 held the line with L1 0 and L1 1 sharing it, a snoop from L2 1 took it with an error (L2 1's fill was answered ``DZ_ERR_BUS`` at cycle 3188), and an Upgrade from L1 1 was granted with ``DZ_ERR_ECC`` at cycle 3362, after which L1 1 kept its Shared copy. Whether the snoop answer of a line with an uncorrectable word, the repair that follows it, or the check's model of a line left with an error is wrong has not been decided
 

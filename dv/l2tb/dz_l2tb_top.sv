@@ -175,28 +175,37 @@ module dz_l2tb_top #(
     .ace_rsp_o(ace_rsp)
   );
 
-  // Memory after a CBO: a version of the line at least as new as the request. Dirty data that
-  // a cleaning snoop passed is written to memory when the interconnect resolves that snoop's
-  // round, which may come after the CBO's acknowledge, so the check waits while a coherent read
-  // of the line is open in the interconnect.
+  // Memory after a CBO: a version of the line at least as new as the request. Dirty data that a
+  // cleaning snoop passed reaches memory only when the interconnect resolves that snoop's round,
+  // which may come after the CBO's acknowledge, so such data held by an open round counts too.
+  function automatic bit ic_holds_version(addr_t line, longint from);
+    for (int m = 0; m < int'(NumL2s); m++) begin
+      foreach (u_ic.rd_list[m][i]) begin
+        if (!u_ic.rd_list[m][i].resolved && u_ic.rd_list[m][i].have_data &&
+            u_ic.rd_list[m][i].data_dirty &&
+            addr_t'(u_ic.rd_list[m][i].line) == line &&
+            version_in_window(line, line_t'(u_ic.rd_list[m][i].snoop_data), from,
+                              longint'(cycle))) begin
+          return 1'b1;
+        end
+      end
+    end
+    return 1'b0;
+  endfunction
+
   always @(negedge clk) begin
-    mem_check_t later[$];
     while (mem_checks.size() != 0) begin
       mem_check_t c;
       line_t mem_line;
       c = mem_checks.pop_front();
-      if (u_ic.line_lock.exists(c.line[Cfg.pa_bits-1:0])) begin
-        later.push_back(c);
-        continue;
-      end
       mem_line = line_t'(u_ic.mem_read_line(c.line[Cfg.pa_bits-1:0]));
       if (version_known(c.line) && !poisoned_line.exists(c.line) &&
-          !version_in_window(c.line, mem_line, c.from, longint'(cycle))) begin
+          !version_in_window(c.line, mem_line, c.from, longint'(cycle)) &&
+          !ic_holds_version(c.line, c.from)) begin
         fail($sformatf("%s: memory holds %s, not a version since the request (latest %s)",
                        c.what, line_hex(mem_line), line_hex(latest(c.line))));
       end
     end
-    mem_checks = later;
   end
 
   // TEST PROGRAM

@@ -1,7 +1,7 @@
 # A block is a build wrapper (dz_l1_build, dz_l2_build) at one build of the package, or
-# one unit of the L1 at the default configuration its Cfg parameter takes
+# one unit at the default configuration its Cfg parameter takes (an L2 unit has _l2_ in its name)
 DZ_WRAPPER = $(filter dz_l1_build dz_l2_build,$(DZ_TOP))
-DZ_VARIANT = $(if $(DZ_WRAPPER),$(patsubst dz_%_build,%,$(DZ_TOP)),l1)
+DZ_VARIANT = $(if $(DZ_WRAPPER),$(patsubst dz_%_build,%,$(DZ_TOP)),$(if $(findstring _l2_,$(DZ_TOP)),l2,l1))
 
 export PLATFORM         = asap7
 export DESIGN_NAME      = $(DZ_TOP)
@@ -45,4 +45,9 @@ export ADDER_MAP_FILE :=
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY    ?= 0.55
 export MACRO_PLACE_HALO  = 2 2
+# Pins go on two layer pairs at one-track spacing, because the pipes and buffers pass
+# line-wide data through their ports and would not fit the edge of a 40% die otherwise
+export IO_PLACER_H     = M4 M6
+export IO_PLACER_V     = M5 M7
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export GDS_ALLOW_EMPTY   = fake.*

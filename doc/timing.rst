@@ -55,123 +55,151 @@ Before placement the clock is ideal and nets have no wire load. Resets are not b
 Results
 =======
 
-The L1 default build was last synthesized on fa94b6f, which is the RTL of f143f0e with the bank write queue that looks up without an age search (see Line-sized state). The earlier column is the run on 24c61bd. The later changes to the bank queue's bypass read (3e4de97) and to the store-merge buffer's reads (4087157) were measured unit by unit, not in a whole-L1 run.
+The L1 default build was last synthesized on 4722bee. The earlier column is the run on fa94b6f. Both runs used ``NUM_CORES`` of 2 or 3 and the timing script of their day, which reports the netlist as synthesis leaves it (see Buffered estimate below for the later addition).
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
-     - 24c61bd
      - fa94b6f
+     - 4722bee
    * - cells
-     - 222,919 (222,807 standard cells and 112 macros)
      - 259,394 (259,282 standard cells and 112 macros)
+     - 245,737 (245,625 standard cells and 112 macros)
    * - flip-flops
-     - 26,742
      - 29,308
+     - 30,231
    * - area
-     - 66,182 µm² (standard cells 28,756 µm², macros 37,426 µm²)
      - 70,080 µm² (standard cells 32,654 µm², macros 37,426 µm²)
+     - 69,823 µm² (standard cells 32,397 µm², macros 37,426 µm²)
    * - macros
      - 96 ``fakeram7_256x32`` (data banks), 16 ``fakeregfile_128x64`` (tag arrays)
      - the same
    * - worst setup slack (WC)
-     - -183 ps
      - +160.8 ps
+     - -320.6 ps
    * - failing setup endpoints (WC)
-     - 290 in 3 groups
      - none
+     - 812 in 8 groups
+   * - total negative slack (WC)
+     - 0
+     - -115,767.5 ps
    * - worst hold slack (BC, ideal clock)
-     - +31 ps
+     - +30.8 ps
      - +30.8 ps
 
-Between the two runs the main pipe gained the drain claim and the ECC repair operation, the replay queue and the eviction buffer grew, and the snoop unit went back to one CD line per AC slot, so the cell count rose although the bank queues and the snoop unit had shrunk in between. The design is well past 40,000 cells, so it cannot be laid out whole in one run (see Layout below).
+Between the two runs the bank queues exported their entries (3e4de97), the store-merge buffer moved to AND-OR reads (4087157), the main pipe's stage-1 reads, tag compare and victim choice moved into ``u_lookup`` (6cf0995), the stride prefetcher was connected (cecb4a2), and the replay queue gained the ordering of loads against younger atomics and CBO_ZERO (2356670, bb0a67d). The total fell by about 13,700 cells, and the replay queue grew by about 7,600. The design is well past 40,000 cells, so it cannot be laid out whole in one run (see Layout below).
 
 Cells by unit
 -------------
+
+Counts include every submodule of the instance and its macros. The main pipe's own top-level logic is flattened into ``dz_l1_cache`` by synthesis, so the top-level row includes it.
 
 .. list-table::
    :header-rows: 1
 
    * - Instance
      - Module
-     - 24c61bd
      - fa94b6f
+     - 4722bee
+     - Flip-flops (4722bee)
    * - ``u_data``
      - ``dz_data_array`` (8 bank write queues, 96 macros)
-     - 60,714
      - 78,166
+     - 61,813
+     - 5,277
    * - ``u_smb``
      - ``dz_smb_buffer``
-     - 42,624
      - 41,310
+     - 34,192
+     - 5,074
    * - ``u_replay``
      - ``dz_pipe_replay``
-     - 22,750
      - 25,451
+     - 33,078
+     - 4,168
    * - ``u_snoop``
      - ``dz_snoop_unit``
-     - 12,822
      - 23,920
+     - 23,920
+     - 4,993
    * - ``u_evict``
      - ``dz_evict_buffer``
-     - 16,949
      - 19,692
-   * - ``u_main``
-     - ``dz_pipe_main``
-     - 14,091
-     - 18,666
+     - 19,228
+     - 2,371
+   * - ``u_main.u_arb``, ``u_main.u_decide``, ``u_main.u_commit``
+     - ``dz_pipe_main`` without its flattened top logic
+     - 18,666 (with it)
+     - 18,282
+     - 1,410
    * - ``u_mshr``
      - ``dz_mshr_file``
-     - 11,972
      - 11,957
+     - 11,864
+     - 1,319
    * - ``u_bypass``
      - ``dz_ace_bypass``
-     - 10,769
      - 10,717
+     - 10,737
+     - 1,630
    * - ``u_ace``
      - ``dz_ace_master``
-     - 5,779
      - 5,777
+     - 6,620
+     - 985
    * - ``u_cache``
-     - ``dz_l1_cache`` (top-level logic only)
-     - 4,853
+     - ``dz_l1_cache`` (top-level logic and the flattened main-pipe logic)
      - 4,826
+     - 4,975
+     - 774
    * - ``u_amo``
      - ``dz_amo_unit``
-     - 4,365
      - 4,348
+     - 4,400
+     - 440
    * - ``u_core_if``
      - ``dz_pipe_core_if``
-     - 5,088
      - 3,877
+     - 3,877
+     - 553
    * - ``u_load``
      - ``dz_pipe_load``
-     - 3,028
      - 3,018
+     - 3,075
+     - 405
    * - ``u_tag_load``, ``u_tag_main``
      - ``dz_tag_array`` (8 macros each)
-     - 2,406 each
      - 2,100 each
+     - 2,100 each
+     - 1 each
+   * - ``u_pf``
+     - ``dz_pf_stride``
+     - not listed
+     - 2,049
+     - 421
    * - ``u_regs``
      - ``dz_apb_regs``
-     - 1,437
      - 1,634
+     - 1,584
+     - 159
    * - ``u_scrub``
      - ``dz_data_scrub``
-     - not listed
      - 925
+     - 932
+     - 100
    * - ``u_maint``
      - ``dz_maint_engine``
-     - 866
      - 910
+     - 911
+     - 150
 
-At fa94b6f the data array holds eight bank queues of 7,168 to 7,177 cells each (57,409 together), 14,783 cells of its own logic and twelve SECDED decoders of 490 cells. Each queue still read a 65-bit word for every way there. From 3e4de97 the queue exports its entries and the per-way slots, and the data array reads the load-pipe words once, after the bank select. Synthesized alone, the data array went from 64,713 to 61,651 cells with these two changes (see Line-sized state).
+The instances are named as in 4722bee. From 0503a70 the MSHR file, eviction buffer, snoop unit, bypass and ACE master sit one level down, under ``u_outer`` (``dz_cache_outer``), with the same logic.
 
 Critical paths
 --------------
 
-Paths are grouped by start and end register with bit indices removed. At fa94b6f every path with less than 500 ps of slack at WC starts at a read-context register of the data array: the main-pipe read way (``u_data/mp_way_q``) or the load-pipe bank (``u_data/lp_bank_q``). One group has less than 250 ps (10% of the period).
+Paths are grouped by start and end register with bit indices removed. At 4722bee eight groups fail, all of them in the main pipe between a stage-1 read and a data-array input of the same cycle.
 
 .. list-table::
    :header-rows: 1
@@ -180,37 +208,37 @@ Paths are grouped by start and end register with bit indices removed. At fa94b6f
      - End
      - Slack (ps)
      - Endpoints
-   * - ``u_data/mp_way_q``
+   * - main tag RAM read data (``u_tag_main``, ``fakeregfile_128x64/rdata_out``)
      - data macro address (``fakeram7_256x32/addr_in``)
-     - +160.8
+     - -320.6
      - 768
    * - ``u_data/mp_way_q``
      - bank queue main-pipe space flag (``main_space_o``)
-     - +267.4
+     - -197.9
      - 8
    * - ``u_data/mp_way_q``
+     - bank queue count, shadow, valid, read-select and age registers
+     - -141.0 to -128.6
+     - 132
+   * - ``u_data/mp_way_q``
      - data macro chip enable (``ce_in``)
-     - +299.4
-     - 96
-   * - ``u_data/mp_way_q``
-     - bank queue registers (lookup slots, valid and shadow bits, pointers, count, age)
-     - +308.3 to +367.7
-     - 472
-   * - ``u_data/mp_way_q``
-     - MSHR free count, load-pipe grant, tag RAM write data
-     - +353.3 to +426.1
-     - 85
+     - -140.9
+     - 12
+   * - main tag RAM read data
+     - data macro chip enable, bank queue load-pipe slot and hit outputs
+     - +16.8 to +63.8
+     - 212
    * - ``u_data/lp_bank_q``
      - replay queue payload and wait registers
-     - +371.0 to +465.2
-     - 1,214
+     - +160.1 to +193.8
+     - about 2,000
 
-The worst path is the main pipe's stage-3 ECC cancel. It leaves the way register, selects the way's RAM output, decodes it (about 860 ps to the double-error flag), cancels the operation in ``u_main.u_commit`` (about 1,320 ps), goes through the stage-2 decision in ``u_main.u_decide`` and the bank arbitration of ``u_data`` (about 1,790 ps), and reaches the address pins of the data macros. Its last net drives twelve macro pins with 431 ps of slew, so placement will buffer it, but the depth from the decode to the next read enable stays. It has less than 10% of the period as margin, and it is the path expected to fail after placement. Moving the cancel off this path needs either a fifth main-pipe stage or a cancel decided from registered information, and that change is not in this RTL. The tag-RAM paths that were worst at 24c61bd now have more than 500 ps of margin.
+The worst path leaves a main tag RAM (218 ps clock to output), checks the tag ECC and compares the tag in ``u_tag_main`` (about 770 ps), runs through the stage-2 lookup and decision in ``u_main.u_decide`` (about 1,930 ps), and then through the bank arbitration and write-queue address select of ``u_data`` to the data macros' address pins. Its last net drives twelve macro pins with no buffer (408 ps, 850 ps of slew), so buffering will recover part of it, but about 1,900 ps of logic stays between the tag RAM and the bank select. The ``mp_way_q`` groups are the stage-3 ECC cancel described at fa94b6f: the main-pipe read word is decoded (about 860 ps), cancels the operation in ``u_main.u_commit``, and goes through ``u_decide`` into the bank queues and the macro enables. Both are fixed in the RTL of the main pipe, not here, and the fixes are tracked in the known issues.
 
 Ports
 -----
 
-No port path is critical. The worst one is combinational from ``apb_req_i`` to ``apb_rsp_o`` in the APB registers, with +494.7 ps of slack at fa94b6f.
+No port path is critical. The worst one is combinational from ``apb_req_i`` to ``apb_rsp_o`` in the APB registers, with +494.8 ps of slack at 4722bee (+494.7 ps at fa94b6f).
 
 Line-sized state
 ================

@@ -110,5 +110,22 @@ puts $summary "setup wns   [format %.1f [worst_slack -corner WC -max]] ps (WC)"
 puts $summary "setup tns   [format %.1f [total_negative_slack -corner WC -max]] ps (WC)"
 puts $summary "failing     [sta::endpoint_violation_count max] endpoints in $failing_groups groups (WC)"
 puts $summary "hold wns    [format %.1f [worst_slack -corner BC -min]] ps (BC)"
+
+# BUFFERED ESTIMATE
+# Synthesis leaves high-fanout nets unbuffered (the L2 reset sweep drives the write ports of
+# every tag macro through a few cells), so the netlist is timed again after the resizer has
+# buffered them for slew, capacitance and fanout, still with no wire load. This netlist is
+# not written out.
+repair_design
+report_checks -corner WC -path_delay max -group_path_count $paths -endpoint_path_count 1 \
+  -fields {slew cap fanout} -digits 1 > $reports/synth_setup_wc_buffered.txt
+set buffered_groups [path_groups $reports/synth_violations_wc_buffered.txt 0 100000]
+path_groups $reports/synth_critical_wc_buffered.txt 250 300000
+
+puts $summary "buffered    [expr {[llength [get_cells -hierarchical *]] - [llength $cells]}] cells added"
+puts $summary "setup wns   [format %.1f [worst_slack -corner WC -max]] ps (WC, buffered)"
+puts $summary "setup tns   [format %.1f [total_negative_slack -corner WC -max]] ps (WC, buffered)"
+puts $summary "failing     [sta::endpoint_violation_count max] endpoints in $buffered_groups groups (WC, buffered)"
+puts $summary "hold wns    [format %.1f [worst_slack -corner BC -min]] ps (BC, buffered)"
 close $summary
 

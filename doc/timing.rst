@@ -52,10 +52,15 @@ Constraints
 
 Before placement the clock is ideal and nets have no wire load. Resets are not buffered yet, so recovery and removal checks are switched off and only data pins are timed. High-fanout nets that synthesis leaves unbuffered look slower than they will after placement, and long wires look faster.
 
+Buffered estimate
+-----------------
+
+From 9111e25 ``syn/timing.tcl`` times the netlist twice. The first set of reports is the netlist as synthesis leaves it. Then the resizer (``repair_design``) buffers and resizes nets that break the library's slew, capacitance and fanout limits, still with no wire load, and the reports ending in ``_buffered`` and the lines marked ``buffered`` in ``synth_summary.txt`` time that copy. The buffered netlist is not written out. We added this because the L2's reset sweep drives the write ports of every tag macro through a few cells, and that one net hid every logic path of the L2 report. The whole-L1 figures below predate it.
+
 Results
 =======
 
-The L1 default build was last synthesized on 4722bee. The earlier column is the run on fa94b6f. Both runs used ``NUM_CORES`` of 2 or 3 and the timing script of their day, which reports the netlist as synthesis leaves it (see Buffered estimate below for the later addition).
+The L1 default build was last synthesized on 4722bee. The earlier column is the run on fa94b6f. Both runs used ``NUM_CORES`` of 2 or 3 and report the netlist as synthesis leaves it, without the buffered estimate.
 
 .. list-table::
    :header-rows: 1
@@ -379,40 +384,64 @@ The first two groups are one register, the end of the reset sweep, driving the w
 Layout
 ======
 
-A block is laid out whole only up to 40,000 cells. The L1 default build has 259,394 cells at fa94b6f, and even the smallest corner build (``Build=2``: 2 ways, 16 sets, 32-byte lines) synthesized to 132,129 on older RTL, because its arrays become flip-flops and the queue depths do not shrink with it. The L1 is therefore laid out unit by unit at the default build, from the same ``syn/config.mk`` and ``syn/constraint.sdc``. A unit is the top of its own run, and its ``Cfg`` parameter keeps its default, the L1 default build.
+A block is laid out whole only up to 40,000 cells. The L1 default build has 245,737 cells at 4722bee, and even the smallest corner build (``Build=2``: 2 ways, 16 sets, 32-byte lines) synthesized to 132,129 on older RTL, because its arrays become flip-flops and the queue depths do not shrink with it. The L1 is therefore laid out unit by unit at the default build, from the same ``syn/config.mk`` and ``syn/constraint.sdc``. A unit is the top of its own run, and its ``Cfg`` parameter keeps its default, the L1 default build.
 
 ``make pnr`` runs the units in ``PNR_UNITS`` through the flow up to ``PNR_STAGE`` (``finish`` unless given). For example, ``make pnr PNR_UNITS=dz_mshr_file PNR_STAGE=place`` stops one unit after detailed placement, and ``PNR_STAGE=gp`` stops after global placement and times the unit at WC with wires estimated from the placement (``syn/place_timing.tcl``, report ``place_gp_summary.txt``). The input and output delays of the SDC then apply at the unit's ports, which gives each side of a unit boundary 30% of the cycle.
 
+Pins are placed on two layer pairs (M4 and M6 horizontal, M5 and M7 vertical) at one-track spacing (``IO_PLACER_H``, ``IO_PLACER_V`` and ``PLACE_PINS_ARGS`` in ``syn/config.mk``), because the pipes and buffers pass line-wide data through their ports.
+
 Two limits remain:
 
-- Units that take type parameters cannot be the top of a run, because the flow sets only integer parameters. The snoop unit has a wrapper (``dz_snoop_build`` in ``syn/wrap``) and can be named in ``PNR_UNITS``. ``dz_ace_master``, ``dz_ace_bypass``, ``dz_pipe_core_if``, ``dz_amo_unit``, ``dz_maint_engine`` and ``dz_apb_regs`` still need one.
-- ``dz_data_array`` has 61,651 cells with its 96 macros at 3e4de97, of which its eight bank write queues hold about 34,000. It needs splitting (for example, the queues as their own runs) before it fits the 40,000-cell rule, and it is not in ``PNR_UNITS`` yet. ``dz_smb_buffer`` is at 37,460 cells since 4087157, under the line.
+- Units that take type parameters cannot be the top of a run, because the flow sets only integer parameters. The snoop unit (``dz_snoop_build``), the ACE master (``dz_ace_master_build``) and the L2 main pipe (``dz_pipe_l2_main_build``, which takes the L2 file list because its name holds ``_l2_``) have wrappers in ``syn/wrap`` and can be named in ``PNR_UNITS``. ``dz_ace_bypass``, ``dz_pipe_core_if``, ``dz_amo_unit``, ``dz_maint_engine`` and ``dz_apb_regs`` still need one.
+- ``dz_data_array`` has 61,813 cells with its 96 macros at 4722bee, of which its eight bank write queues hold about 33,700. It needs splitting (for example, the queues as their own runs) before it fits the 40,000-cell rule, and it is not in ``PNR_UNITS`` yet. The replay queue (33,078) and the store-merge buffer (34,192) are under the line.
 
 Global placement
 ----------------
 
-The units below were taken through floorplan and global placement with ``make pnr PNR_STAGE=gp`` on the RTL of 4087157, one run at a time with ``NUM_CORES=2``, and timed at WC with wire parasitics estimated from the placement and an ideal clock. Port delays are those of the SDC (30% of the cycle on each side of the unit).
+The units below were taken through floorplan and global placement with ``make pnr PNR_STAGE=gp PNR_UNITS=<unit>`` on the RTL of 0503a70 (the flow files of 9111e25), one run at a time with ``NUM_CORES=3``, and timed at WC with wire parasitics estimated from the placement and an ideal clock. Port delays are those of the SDC (30% of the cycle on each side of the unit). Cells are after synthesis, instances after placement (the floorplan adds port buffers and tap cells). We keep 250 ps (10% of the period) of margin at this stage, because timing repair, clock skew and routing are still to come.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Instances after placement
+     - Cells
+     - Instances
      - Utilization
      - Worst setup slack (WC)
      - Worst path
    * - ``dz_data_bank_queue``
-     - 5,039
+     - 4,206
+     - 5,047
      - 40%
-     - +934.1 ps, no failing endpoint
+     - +1,003.3 ps
      - main-pipe way register to the main-pipe bypass data port (``mp_way_q`` to ``mp_data_o``)
-   * - ``dz_pipe_main``
-     - not finished
-     - 12%
-     - not measured
-     - global placement had not converged when these notes were written (overflow still about 0.6 after 1,850 iterations)
+   * - ``dz_tag_array``
+     - 2,182 (8 macros)
+     - 3,831
+     - 40%
+     - +503.2 ps
+     - RAM read-select register through the tag SECDED check to ``rd_ue_o``
+   * - ``dz_pipe_load``
+     - 3,322
+     - 4,865
+     - 40%
+     - +237.4 ps, under the margin
+     - ``tag_rd_tag_i`` through the stage-2 tag compare to the replay update ``rq_upd_done_o``, combinational
+   * - ``dz_ace_master`` (``dz_ace_master_build``)
+     - 6,573
+     - 7,667
+     - 40%
+     - +217.2 ps, under the margin
+     - ``rack_line_i`` and ``mshr_ar_line_i`` through the RACK-queue line compare to every channel ready (``byp_aw_ready_o``, ``evict_aw_ready_o``, ``mshr_ar_ready_o``), combinational
 
-``dz_pipe_main`` has 5,484 ports, most of them line-wide data, and at 40% utilization the die edge has room for 3,072 pins, so the flow stops at pin placement. Its run uses ``CORE_UTILIZATION=12``, which gives the die the perimeter its pins need. The other units of ``PNR_UNITS`` (store-merge buffer, replay queue, eviction buffer, load pipe, MSHR file, tag array) and the snoop unit were not run on this RTL, for lack of time on a shared machine. The store-merge buffer run was started and stopped during synthesis.
+No endpoint fails in these four runs. The two paths under the margin run from an input port to an output port without a register, so in the whole L1 each one adds to the logic of the units on both sides:
+
+- Load pipe. The stage-2 tag word from the load tag copy is compared and the hit drives the replay-queue update in the same cycle, through nets of 26 to 39 loads. The proposed fix is to drive the replay update from a register (stage 3, or the replay queue's input), which moves the replay registration window by a cycle.
+- ACE master. A request's line and the line of the RACK being pushed in main-pipe stage 3 are compared with the RACK queue, and the result gates every channel's ready. The proposed fix is to compare requests against the queue's registered entries only and register a pushed line before it joins the compare, since a new read of a line cannot be presented in the cycle its install pushes the RACK, or to compute the hazard a cycle ahead from the requester's registered line.
+
+The main pipe was synthesized alone (``make synth SYNTH_TOP=dz_pipe_main``) on 4b67080, a branch commit that takes the stage-3 ECC cancel off the data read request. It has 17,692 cells and fails by 273.1 ps at WC without wires, with 11 endpoints in 3 groups. All three run from ``tag_rd_tag_i`` through the stage-2 tag compare, the PLRU victim choice and the decision to the data read request (``data_rd_bank_mask_o``, ``data_rd_en_o``, ``data_rd_way_o``), about 1,270 ps of logic between the ports. This is the unit share of the whole-L1 group from the main tag RAM to the data macro address above. The proposed fix is to make the stage-2 data read independent of the compare. Each data macro holds one way of one bank, so stage 2 can read the set in every way of the banks the operation type may need, with the enable and bank mask from registered stage-1 information, and select the way in stage 3 from the registered hit or victim way. The load pipe already claims a bank in all ways, so no bank conflict is added, at up to four times the main-pipe read energy.
+
+The remaining units of the list (``dz_mshr_file``, ``dz_evict_buffer``, ``dz_snoop_unit``, ``dz_pipe_replay``, ``dz_smb_buffer``, ``dz_pipe_main`` and the L2 main pipe) were not placed on this RTL. The run of the MSHR file was stopped during its synthesis to free the machine for a whole-L1 synthesis. On 4087157 ``dz_pipe_main`` (5,484 ports) did not fit its pins on M4 and M5 at 40% utilization, and at 12% its global placement had not converged (overflow still about 0.6 after 1,850 iterations). It has not been run with pins on two layer pairs.
 
 No unit has been routed on this RTL. Global placement does not buffer the clock or the resets and does not repair long wires, so these figures are an estimate before timing repair.
 

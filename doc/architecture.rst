@@ -79,7 +79,7 @@ The main pipe takes one operation a cycle, in this fixed priority: fill installs
 Misses and fills
 ================
 
-- Only the main pipe allocates MSHRs. An MSHR's index is the ARID of its read. At allocation the victim (an Invalid way first, else the PLRU way among ways that are neither reserved nor poisoned) moves whole into the eviction buffer in one cycle and its tag is written Invalid.
+- Only the main pipe allocates MSHRs. An MSHR's index is the ARID of its read. At allocation the victim (an Invalid way first, else the PLRU way among ways that are neither reserved nor poisoned) moves whole into the eviction buffer in one cycle and its tag is written Invalid. A way filled in the last 15 cycles is not a victim either, so the requests that its install wakes find the line. Without that hold, misses of one set that outnumber its free ways (three loads and a store in a 2-way set with 2 MSHRs) evict each other's fills and none of them completes. A miss that finds no victim only because of the hold retries at once.
 - A secondary miss merges into the pending MSHR. A store that merges into a pending ReadShared sets the upgrade flag, and if the fill returns Shared the MSHR issues CleanUnique before the store is performed.
 - A store to a Shared line uses CleanUnique. If a snoop invalidates the copy first, the MSHR marks the line lost and issues ReadUnique after the CleanUnique completes.
 - A full-line store-merge entry, or CBO_ZERO, uses MakeUnique, and its install writes the data (or zeros) in the same stage-3 operation as UniqueDirty.

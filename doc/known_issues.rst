@@ -15,8 +15,6 @@ Failing tests
      - Reason
    * - ``top_b4_long_mix``
      - in the last run, on the RTL before RACKs were put in R-last order, the load-order errors were gone but the run hung at cycle 151,220: a CBO_ZERO of core 0 (issued in cycle 103,862) was never answered although its MakeUnique completed and its line was installed UniqueDirty. It was not being retried for an older load of its line. Not traced further, and not rerun on the merged RTL
-   * - ``top_b2_m_stranded_store``
-     - at build 2 a fence after a store whose line was taken by a ReadUnique snoop just after its fill (the store had drained, the snoop took the data with PassDirty) is not answered within 4,000 cycles. At build 0 the same test passes. Not yet traced
    * - ``l2tb_snoop_idle_b1``
      - a snoop to a line that is dirty in the L2 and in no L1 (after a PutDirty) is answered 9 cycles after AC against 8, for every snoop type. Lines held clean by the L2 alone, or by an L1, are answered within 8. The PutDirty that sets the case up is still in main-pipe stage 1 or 2 at the AC handshake, and the snoop's early probes are held back from any line with an operation in those stages, so they leave a cycle later from the probe table. Letting early probes pass a Put gave 8 cycles in this test, but random runs at build 5 (seeds 502 and 503) then stopped on a second ACE transaction to one line, so that change was taken back
    * - ``l2tb_snoop_busy_b1``

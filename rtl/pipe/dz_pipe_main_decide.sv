@@ -166,6 +166,7 @@ module dz_pipe_main_decide #(
   dz_state_e s2_victim_state;
   logic [TreeBits-1:0] s2_plru_next;
   logic [Ways-1:0] s2_cmo_way;
+  logic [Ways-1:0] s2_fresh_way;
   logic s2_poisoned_set;
   logic [WayBits-1:0] s2_ue_way;
   logic s2_ue_any;
@@ -262,6 +263,7 @@ module dz_pipe_main_decide #(
       .s2_victim_state_o  (s2_victim_state),
       .s2_plru_next_o     (s2_plru_next),
       .s2_cmo_way_o       (s2_cmo_way),
+      .s2_fresh_way_o     (s2_fresh_way),
       .s2_poisoned_set_o  (s2_poisoned_set),
       .s2_ue_way_o        (s2_ue_way),
       .s2_ue_any_o        (s2_ue_any),
@@ -344,9 +346,10 @@ module dz_pipe_main_decide #(
       dec.err_valid = 1'b1;
       dec.err_class = DZ_EC_POISON;
     end else if (!s2_victim_any || ((s2_victim_state != DZ_STATE_I) && !s2_ev_free)) begin
-      // The end of a CMO wakes no waiter for a way, so a set held by one retries at once
+      // The end of a CMO or of a fresh fill's hold wakes no waiter for a way, so a set held by
+      // one retries at once
       dec.rsp_kind = DZ_SR_RETRY;
-      dec.wait_way = s2_victim_any || !(|s2_cmo_way);
+      dec.wait_way = s2_victim_any || !(|(s2_cmo_way | s2_fresh_way));
     end else begin
       dec.mshr_cmd = 1'b1;
       dec.mshr_op = DZ_MSHR_CMD_ALLOC;

@@ -113,6 +113,7 @@ module dz_pipe_main_lookup #(
     output dz_pkg::dz_state_e s2_victim_state_o,
     output logic [TreeBits-1:0] s2_plru_next_o,
     output logic [Ways-1:0] s2_cmo_way_o,
+    output logic [Ways-1:0] s2_fresh_way_o,
     output logic s2_poisoned_set_o,
     output logic [WayBits-1:0] s2_ue_way_o,
     output logic s2_ue_any_o,
@@ -288,6 +289,64 @@ module dz_pipe_main_lookup #(
   // Nor is a line under a WriteClean, which keeps its copy in the array until the B.
   logic      [    Ways-1:0] s2_cmo_way;
   logic      [    Ways-1:0] s2_keep_way;
+  logic      [    Ways-1:0] s2_fresh_way;
+
+  // RECENT INSTALLS
+  // A way stays out of victim choice for a few cycles after its fill install, so the requests
+  // that the install wakes reach their line before another miss of the set can take the way.
+  // Without this, misses of one set that outnumber its free ways evict each other's fills for
+  // ever.
+  localparam int unsigned FreshEntries = 2;
+  localparam int unsigned FreshCycles = 15;
+  localparam int unsigned FreshTimerBits = $clog2(FreshCycles + 1);
+
+  logic [FreshEntries-1:0]                     fresh_valid_q;
+  logic [FreshEntries-1:0][       SetBits-1:0] fresh_set_q;
+  logic [FreshEntries-1:0][       WayBits-1:0] fresh_way_q;
+  logic [FreshEntries-1:0][FreshTimerBits-1:0] fresh_timer_q;
+  logic                                        fresh_record;
+
+  assign fresh_record = s2_valid_i && (s2_op_i.op == DZ_MP_INSTALL);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fresh_valid_q <= '0;
+      fresh_set_q   <= '0;
+      fresh_way_q   <= '0;
+      fresh_timer_q <= '0;
+    end else begin
+      for (int unsigned entry = 0; entry < FreshEntries; entry++) begin
+        if (fresh_valid_q[entry]) begin
+          fresh_timer_q[entry] <= fresh_timer_q[entry] - 1'b1;
+          if (fresh_timer_q[entry] == '0) begin
+            fresh_valid_q[entry] <= 1'b0;
+          end
+        end
+      end
+      // The newest install takes entry 0 and the one before it moves down
+      if (fresh_record) begin
+        for (int unsigned entry = 1; entry < FreshEntries; entry++) begin
+          fresh_valid_q[entry] <= fresh_valid_q[entry-1] && (fresh_timer_q[entry-1] != '0);
+          fresh_set_q[entry]   <= fresh_set_q[entry-1];
+          fresh_way_q[entry]   <= fresh_way_q[entry-1];
+          fresh_timer_q[entry] <= fresh_timer_q[entry-1] - 1'b1;
+        end
+        fresh_valid_q[0] <= 1'b1;
+        fresh_set_q[0]   <= s2_set;
+        fresh_way_q[0]   <= s2_op_i.way;
+        fresh_timer_q[0] <= FreshTimerBits'(FreshCycles - 1);
+      end
+    end
+  end
+
+  always_comb begin
+    s2_fresh_way = '0;
+    for (int unsigned entry = 0; entry < FreshEntries; entry++) begin
+      if (fresh_valid_q[entry] && (fresh_set_q[entry] == s2_set)) begin
+        s2_fresh_way[fresh_way_q[entry]] = 1'b1;
+      end
+    end
+  end
 
   for (genvar way = 0; way < Ways; way++) begin : gen_avail
     logic [EvictEntries-1:0] keep_match;
@@ -301,7 +360,7 @@ module dz_pipe_main_lookup #(
                            (s2_states[way] != DZ_STATE_PT) && !s2_ue[way] &&
                            !(lock_valid_i && (s2_states[way] != DZ_STATE_I) &&
                              ({s2_tags[way], s2_set} == lock_line_i)) && !s2_cmo_way[way] &&
-                           !s2_keep_way[way];
+                           !s2_keep_way[way] && !s2_fresh_way[way];
     assign s2_invalid[way] = s2_avail[way] && (s2_states[way] == DZ_STATE_I);
   end
 
@@ -408,6 +467,7 @@ module dz_pipe_main_lookup #(
   assign s2_victim_state_o = s2_victim_state;
   assign s2_plru_next_o    = s2_plru_next;
   assign s2_cmo_way_o      = s2_cmo_way;
+  assign s2_fresh_way_o    = s2_fresh_way;
   assign s2_poisoned_set_o = s2_poisoned_set;
   assign s2_ue_way_o       = s2_ue_way;
   assign s2_ue_any_o       = s2_ue_any;

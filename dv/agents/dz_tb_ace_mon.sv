@@ -288,6 +288,8 @@ module dz_tb_ace_mon #(
     states.delete();
     if (l.maybe_sd) begin
       states.push_back(ST_SD);
+      // the repair of a SharedDirty line read with an uncorrectable word poisons it Shared
+      if (l.poisoned) states.push_back(ST_PS);
     end
     if (l.poisoned) begin
       states.push_back(l.held == HELD_S ? ST_PS : ST_PD);

@@ -151,7 +151,9 @@ module dz_pipe_l2_main_lookup #(
   assign ev_lk_line_o = s1_op_i.line;
   assign rack_pend_line_o = s1_op_i.line;
   assign prb_lk_line_o = s1_op_i.line;
-  assign prb_busy_valid_o = {s2_valid_i, s1_valid_i};
+  // A Put never grants, so probes of its line need not wait for it
+  assign prb_busy_valid_o = {s2_valid_i && (s2_op_i.kind != OP_PUT),
+                             s1_valid_i && (s1_op_i.kind != OP_PUT)};
   assign prb_busy_line_o = '{s1_op_i.line, s2_op_i.line};
   assign prb_lk_owner_o = SlotBits'(s1_op_i.idx);
   assign prb_lk_snoop_o = s1_op_i.kind == OP_SNOOP;

@@ -18,6 +18,11 @@ module dz_tb_ace_checker #(
   localparam int unsigned AddrBits  = Cfg.pa_bits;
   localparam int unsigned IdBits    = Cfg.ace_id_bits;
 
+  // RACK bound of the L1 (RACK and WACK in the specification), counted from the last R
+  // handshake of each read. The L2 states none.
+  localparam int unsigned RackBeatsTerm = (Beats >= 4) ? 4 : 8;
+  localparam int unsigned RackBound     = 6 * RackBeatsTerm + 13;
+
   typedef logic [AddrBits-1:0] addr_t;
   typedef logic [IdBits-1:0] id_t;
 
@@ -62,6 +67,8 @@ module dz_tb_ace_checker #(
     int unsigned len;
     int unsigned beats;
     bit          first_beat;
+    longint      last_cycle;
+    bit          late;
   endclass
 
   class write_rec;
@@ -83,8 +90,9 @@ module dz_tb_ace_checker #(
     bit          evicted;
   endclass
 
-  // Set to 0 by a test that lengthens B beyond the bound on purpose
+  // Set to 0 by a test that lengthens B or RACK beyond its bound on purpose
   bit          b_bound_check = 1'b1;
+  bit          rack_bound_check = Cfg.variant == dz_pkg::DZ_VARIANT_L1;
   int unsigned b_bound = 20;
   int unsigned error_count = 0;
   longint      cycle = 0;
@@ -475,6 +483,10 @@ module dz_tb_ace_checker #(
             read_rec rec;
             rec = rack_due[m].pop_front();
             if (rec.kind != C_NONE) line_open[m].delete(rec.line);
+            if (rack_bound_check && !rec.late && cycle - rec.last_cycle > RackBound) begin
+              fail(m, $sformatf("RACK %0d cycles after the last R beat (ID %0d), bound %0d",
+                                cycle - rec.last_cycle, rec.id, RackBound));
+            end
           end
         end
 
@@ -516,6 +528,7 @@ module dz_tb_ace_checker #(
             rec.beats++;
             rec.first_beat = 1'b1;
             if (rsp.r.last) begin
+              rec.last_cycle = cycle;
               reads[m].delete(found);
               rack_due[m].push_back(rec);
               if (rec.kind != C_NONE) read_done(m, rec, rsp.r.resp);
@@ -620,6 +633,14 @@ module dz_tb_ace_checker #(
             wack_due[m].push_back(rec);
             if (rec.kind != C_NONE) line_open[m].delete(rec.line);
           end
+        end
+
+        // A RACK still owed past the bound is reported once, so a missing RACK fails too
+        if (rack_bound_check && rack_due[m].size() != 0 && !rack_due[m][0].late &&
+            cycle - rack_due[m][0].last_cycle > RackBound) begin
+          fail(m, $sformatf("no RACK %0d cycles after the last R beat (ID %0d), bound %0d",
+                            cycle - rack_due[m][0].last_cycle, rack_due[m][0].id, RackBound));
+          rack_due[m][0].late = 1'b1;
         end
 
         // WACK

@@ -260,6 +260,7 @@ module tb_ace_ic #(
     longint done1;
     line = pool_line(10);
     gen_master[0].u_master.rack_delay = 40;
+    u_ic.gen_checker.u_checker.rack_bound_check = 1'b0;
     fork
       begin
         m_read(0, dz_pkg::ArSnoopReadShared, line, resp0, value0);
@@ -272,6 +273,7 @@ module tb_ace_ic #(
       end
     join
     gen_master[0].u_master.rack_delay = 0;
+    u_ic.gen_checker.u_checker.rack_bound_check = 1'b1;
     check(done1 > done0 + 40, $sformatf("second read done at %0d, first at %0d", done1, done0));
     m_preset(0, line, StI, '0);
     m_preset(1, line, StI, '0);

@@ -286,8 +286,10 @@ module dz_tb_ace_mon #(
   // States the cache may really be in: clean lines may have been dropped without a trace
   function automatic void possible(line_t l, ref state_e states[$]);
     states.delete();
+    // The repair that the Error answer posted poisons a SharedDirty line and keeps it Shared
     if (l.maybe_sd) begin
       states.push_back(ST_SD);
+      states.push_back(ST_PS);
     end
     if (l.poisoned) begin
       states.push_back(l.held == HELD_S ? ST_PS : ST_PD);

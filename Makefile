@@ -138,10 +138,10 @@ test:
 	@$(call need,verilator); $(call need,python3)
 	python3 scripts/run_tests.py -j $(JOBS) -o $(BUILD)/tests
 
-# Coverage is measured at build 0: the L1 top-level tests of that build and the unit tests of
-# L1 units at build 0. A failing test still leaves its points, so the report is printed and
-# the target then fails.
-COVERAGE_TESTS ?= ^(top_(?!b[0-9]_)|feat_|pipe_|prim_|amo_alu$$|apb_regs_l1$$|[a-z_]+_b0$$)
+# Coverage is measured at build 0: the L1 top-level tests of that build other than the long
+# random ones, and the unit tests of L1 units at build 0. A failing test still leaves its
+# points, so the report is printed and the target then fails.
+COVERAGE_TESTS ?= ^(top_(?!b[0-9]_|long_|s4_)|feat_|pipe_|prim_|amo_alu$$|apb_regs_l1$$|[a-z_]+_b0$$)
 
 coverage:
 	@$(call need,verilator); $(call need,verilator_coverage); $(call need,python3)

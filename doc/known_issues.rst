@@ -15,6 +15,8 @@ Failing tests
      - Reason
    * - ``top_b4_long_mix``
      - in the last run, on the RTL before RACKs were put in R-last order, the load-order errors were gone but the run hung at cycle 151,220: a CBO_ZERO of core 0 (issued in cycle 103,862) was never answered although its MakeUnique completed and its line was installed UniqueDirty. It was not being retried for an older load of its line. Not traced further, and not rerun on the merged RTL
+   * - ``feat_ecc_poison_shared``
+     - a fill answered with PassDirty, IsShared and an error installs the line poisoned Unique, not poisoned Shared as the specification gives (Snoops). On the RTL of 3b2677a cache 1 then answers a CleanShared of the line with CR 11011 (WasUnique set) where the poisoned Shared row gives 01011, while cache 2 still holds a SharedClean copy
    * - ``l2tb_snoop_idle_b1``
      - a snoop to a line that is dirty in the L2 and in no L1 (after a PutDirty) is answered 9 cycles after AC against 8, for every snoop type. Lines held clean by the L2 alone, or by an L1, are answered within 8. The PutDirty that sets the case up is still in main-pipe stage 1 or 2 at the AC handshake, and the snoop's early probes are held back from any line with an operation in those stages, so they leave a cycle later from the probe table. Letting early probes pass a Put gave 8 cycles in this test, but random runs at build 5 (seeds 502 and 503) then stopped on a second ACE transaction to one line, so that change was taken back
    * - ``l2tb_snoop_busy_b1``
@@ -49,7 +51,7 @@ Not built or not measured
 - L2 poisoned states: a repair that finds an uncorrectable word in a SharedDirty line poisons it as ``DZ_STATE_PD``, the state of a line held Unique, because the L2 main pipe does not use the Shared poisoned state ``DZ_STATE_PS`` yet. Snoops of such a line answer with WasUnique set.
 - L2 Puts and probe answers that miss are dropped, also when the set has an uncorrectable tag entry that may hold their line. Reads of a poisoned line post a repair that finds nothing to do.
 - L2 acquires: the ``DZ_ERR_ECC`` answer for a set whose ways are all poisoned is tested by ``l2tb_ecc_set_poisoned_b1``. The acquire queue's wake-ups are checked by the unit tests ``l2_replay_*`` only, because the L2 tests keep one acquire per L1 in flight and never run out of MSHRs or ways.
-- L1 prefetcher: the shipped random test with prefetching on (``feat_pf_random``) uses the random mix of ``random`` only, and no test counts the prefetches that a random run issues. In the short random pool a stride rarely points at a line the test uses, so that run mainly checks that prefetching does no harm. The long tests place a run of consecutive lines in one page, where strides repeat. We ran the build-0 random and long tests of ``tests.list`` on a copy of the RTL whose CTRL reset value sets PF_EN. Every random test passed, and so did ``long_mix`` (seed 1001), ``long_atomics``, ``long_cbo``, ``long_busy``, ``long_errors`` and ``long_reset``. ``long_mix`` (seed 1002) and ``long_phantom`` failed as they do without prefetching. ``long_nc`` (seed 1005) failed with a load that returned a byte newer than a later load of the same core saw, the class of the ``top_long_mix_b`` failure, on a line in a page with two pool lines, where no stride repeats and nothing is prefetched. It passed with prefetching off before the last merge of main and has not been traced. Prefetches are dropped, never retried, and nothing measures how many are dropped.
+- L1 prefetcher: the shipped random test with prefetching on (``feat_pf_random``) uses the random mix of ``random`` only, and no test counts the prefetches that a random run issues. In the short random pool a stride rarely points at a line the test uses, so that run mainly checks that prefetching does no harm. The long tests place a run of consecutive lines in one page, where strides repeat. We ran the build-0 random and long tests of ``tests.list`` on a copy of the RTL whose CTRL reset value sets PF_EN. Every random test passed, and so did ``long_mix`` (seed 1001), ``long_atomics``, ``long_cbo``, ``long_busy``, ``long_errors`` and ``long_reset``. ``long_mix`` (seed 1002) and ``long_phantom`` failed as they do without prefetching. ``long_nc`` (seed 1005) then failed with a load that returned a byte newer than a later load of the same core saw, on a line in a page with two pool lines, where no stride repeats and nothing is prefetched. The same run with ``+pf_en`` passed on the RTL of 4722bee, and it is now in the suite as ``top_long_nc_pf``. The cause of the earlier failure was not traced, so it may only have moved out of this seed. Prefetches are dropped, never retried, and nothing measures how many are dropped.
 - L1: a store-merge entry that covers the whole line is drained by ReadUnique or CleanUnique and a read-modify-write, not by MakeUnique as the specification's table of issued transactions states (only CBO_ZERO uses MakeUnique).
 - L1 core port: an LR waits for every CBO and fence taken before it, not only for a CBO_ZERO of its line, and a load taken in the same cycle as an AMO or SC waits for the whole atomic. Both cost cycles only; neither is measured.
 - L1 load order: a CBO_ZERO whose line has an older load waiting in the replay queue is retried through the main pipe until that load is answered, which spends a maintenance slot of the main pipe every few cycles for as long as the load's miss takes. An LR, AMO or SC waits before it starts, and a new load of a core word that an older load waits for joins the replay queue behind it. These cost cycles only and are not measured, apart from ``top_ldst_rate`` and ``top_stream``, which still meet their targets at build 0.
@@ -61,7 +63,7 @@ Not built or not measured
 - A main-pipe access that reads an uncorrectable word is cancelled in stage 3 from the decoded data, and a repair's tag write and corrected-line write are chosen there too. This puts the data-RAM read and SECDED decode in front of the next main-pipe read enable and the data macro address. In ``make synth`` of fa94b6f it is the worst path, +160.8 ps at the slow corner without wires, less than the 10% of the period we keep as margin after synthesis (``doc/timing.rst``), and we expect it to fail after placement. Moving the cancel one stage later needs a fifth main-pipe stage: the same-set interlock must then cover stage 3, stage-4 tag writes must be bypassed to stage 1, and MSHR and eviction-entry allocations must all move to stage 4 so that the MSHR file still takes one command a cycle, which adds a cycle to the MSHR retirement bound and to the snoop answer. Reading all ways of the line in stage 1 instead would take the decode and the compare off those paths without a new stage, at the cost of four times the main-pipe read energy and a bank write-queue lookup of every way. Neither is built.
 - A load whose word is uncorrectable in a line that is not poisoned replays until its repair has run. The repair goes ahead of every main-pipe source except fill installs, but the specification gives no bound for that wait.
 - A posted store dropped on a poisoned way or set is logged as POISON but is not reported to the next fence.
-- A fill answered with PassDirty, IsShared and an error installs the line poisoned Unique, although other caches may hold it Shared. Only a repair keeps the Shared attribute of a line it poisons. The L2 has no poisoned Shared state at all.
+- The L2 has no poisoned Shared state, so a fill of the L2 answered with PassDirty, IsShared and an error cannot keep the Shared attribute (the L1 case is ``feat_ecc_poison_shared`` above).
 - The top-level monitor accepts, for any snoop whose CR follows an AW of its line, an answer from the line as it was before that write, without checking that the snoop came before AWVALID. With R errors on, stores that a failed fill may have dropped are counted as possibly dropped, which weakens the load checks of those runs. The store-merge-buffer-full and replay-queue-full cover points are read from a held-off store or load channel, which stands in for them.
 - ECC at the top level: errors are injected by a testbench backdoor into the behavioral SRAM models (see the verification notes). The random ECC tests cannot tell which injected flips a hit consumed, so they check that no error is returned as good data and count the reports per set, not per flip.
 - Timing: the whole-L1 ``make synth`` run on 4722bee fails 2.5 ns at the slow corner without wires, worst setup slack -320.6 ps with 812 failing endpoints in 8 groups, hold +30.8 ps (``doc/timing.rst``). The worst group (768 endpoints) runs from the main tag RAM through the tag check and compare, the stage-2 lookup and decision and the bank select of the data array to the data macros' address pins in one cycle. The other seven are the stage-3 ECC cancel above, now failing by 128.6 to 197.9 ps. Neither is fixed in this RTL.
@@ -70,8 +72,8 @@ Not built or not measured
 - Synthesis: the L2 default build synthesizes (345,939 cells on 9a83027) but fails 2.5 ns before placement, worst setup slack -2,810.9 ps at WC (``doc/timing.rst``). Most of it is the unbuffered reset-sweep net to the tag macros, but an MSHR valid bit through the main pipe's arbitration, commit and snoop answer into the snoop line buffers fails by 72.8 ps in logic alone.
 - Layout: ``make pnr`` has not been run to completion for any block. The L1 default is about 259,000 cells, past the 40,000 at which units are laid out one by one. On the RTL of 4087157 only the bank write queue (+934 ps) and the main pipe were taken to global placement (``doc/timing.rst``), and the main pipe needs 12% utilization for its 5,484 pins. The MSHR file was routed earlier with no router DRC violations, but its post-route timing was not reported. Units that take type parameters need build wrappers before the flow can take them, and the data array (about 62,000 cells) must be split first.
 - CI time: one ``.ci/run`` in a fresh clone with an empty HOME took 22 minutes 16 seconds of wall clock on the 8-core development machine, with one hand-run mutant check beside it for its first ten minutes (lint, elab and formal about 5 minutes, then the mutants beside the tests, the tests 17 minutes). A machine with fewer cores takes longer in proportion.
-- Line and branch coverage has not been measured (``make coverage`` was not run), so the 90% coverage aim of the sign-off rules is not shown, and ``.ci/run`` does not run it. Mutant rows 6, 11 and 19 are held out of CI for want of a test that catches them (``doc/mutants.rst``). The draw put no row on the scrubber (``dz_data_scrub``), so it has no mutant row.
-- The MSHR retirement bound that the pipeline model checks has no top-level test, because an MSHR being freed is not seen at the ports. It is asserted in the MSHR file (the install frees or reissues its entry in its own stage 3), and that assertion runs in every simulation that includes the MSHR file.
+- Line and branch coverage was measured once, at build 0 on the L1 (91.1% of lines, 97.0% of branches, ``verification.rst``), not at the corner builds and not for the L2, and ``.ci/run`` does not run it. Verilator counts no points on continuous assignments, so the figure covers procedural code only, and toggle coverage was not measured. Mutant rows 6, 11 and 19 are held out of CI for want of a test that catches them (``doc/mutants.rst``). The draw put no row on the scrubber (``dz_data_scrub``), so it has no mutant row.
+- The MSHR retirement bound that the pipeline model checks is not seen at the ports, because an MSHR being freed has no signal there. It is asserted in the MSHR file (the install frees or reissues its entry in its own stage 3), and that assertion runs in every simulation that includes the MSHR file. At the ports the interconnect's checker holds every RACK of an L1 to the specification's bound after its last R beat, in every top-level test. That bound (37 or 61 cycles) is far looser than the 4-cycle retirement, so a retirement a few cycles late is not caught at the ports.
 - The replay queue's same-word load order (a load waits for older loads of its core word) is checked at the top level only. The unit test and the proof harness give their requests different words or four words at random, and neither asserts the order itself.
 - The L1 and L2 tops repeat large wiring blocks (the instantiation of the shared units), and the L2 main pipe (``dz_pipe_l2_main_lookup.sv``) repeats parts of the lookup of the L1 main pipe. A shared unit-wiring layer would remove most of it.
 - The L2 rumur model has one line, so the design-review case R7 (releases stuck behind acquires of other lines) is not model-checked, and it has no errors, reset, CBOs or uncached accesses (``doc/protocol_model.rst``).

@@ -47,7 +47,7 @@ Top-level testbench
 
 ``dv/tb/dz_tb_top.sv`` builds one to four L1 caches of one configuration with the interconnect (``dv/ace``), a core agent per cache and an ACE monitor per port. Reset starts from random state (``+verilator+rand+reset+2``, ``--x-initial unique``), and assertions are on. A watchdog fails any run that makes no progress for 20,000 cycles.
 
-- The interconnect snoops every other master for each coherent request, serializes requests per line, and checks the cache's side of ACE: handshake stability, W and CD beat counts, CR and CD order, one transaction per line, RACK and WACK counts, the snoop table, at most one Unique holder and exactly one dirty owner per line.
+- The interconnect snoops every other master for each coherent request, serializes requests per line, and checks the cache's side of ACE: handshake stability, W and CD beat counts, CR and CD order, one transaction per line, RACK and WACK counts, the RACK bound of the L1, the snoop table, at most one Unique holder and exactly one dirty owner per line.
 - The checker knows a line is poisoned when a fill arrives with PassDirty and an error, or when a dirty line answers a snoop with Error, keeps its copy, and gives an answer that the dirty line's row with Error added cannot give (a dirty word read uncorrectable is poisoned only when its repair runs). After an answer that fits both from a line held UniqueDirty, the line is taken as SharedDirty or poisoned Unique, and either column is accepted next. A known poisoned line must answer as the poisoned column of the snoop table gives, with WasUnique only when it is held Unique, and a poisoned Shared line must never be written back. A poisoned Unique line may also answer as UniqueDirty, because CBO_ZERO clears the poison without ACE traffic. Tests that inject double-bit errors let the monitor consider every possibly dirty line as possibly poisoned, and accept Error added to an answer that transfers data.
 - The ACE monitor of each port keeps what the cache may hold per line and checks every CR against the snoop table. A snoop takes effect in the main pipe, and its CR may follow the AW handshake of a write of its line that the snoop met before AWVALID (CR order and CR backpressure allow that). For such a snoop the monitor also accepts the answer from the line as it was before the write, and applies the write after it. An Evict of a line that the monitor holds dirty is not an error while a snoop of that line is unanswered, because the snoop may have taken the dirty data. The interconnect's checker judges that case from the state at the AC handshake.
 - The scoreboard checks every load against the per-address order of stores. Store data is unique per byte, and a load fails when the value it returns cannot be placed in the coherence order, is older than a value its core has already seen, or is older than its core's own latest store. AMO and SC results are checked too. At the end of every test every line is flushed and the memory image is compared byte by byte.
@@ -101,6 +101,8 @@ The backdoor assumes only what the wrappers show: one SECDED word of 72 bits per
      - a double-bit error in a clean line (held Unique or Shared): ``DZ_ERR_ECC``, UE_DATA logged with the interrupt, and the next load fetches the line again
    * - ``feat_ecc_poison``
      - a double-bit error in a dirty line: poisoned, and loads, AMOs, LR, CBO_CLEAN and CBO_FLUSH answer ``DZ_ERR_ECC`` and leave it poisoned. Snoops follow the snoop table (Error set, ReadShared passes it dirty, MakeInvalid discards it). CBO_ZERO clears it. Another cache that takes it keeps it poisoned. Memory never receives the poisoned data
+   * - ``feat_ecc_poison_shared``
+     - a line poisoned while SharedDirty in cache 0, with a SharedClean copy in cache 2, is read by cache 1. The ReadShared is answered with PassDirty, IsShared and SLVERR, and cache 1 must hold the line poisoned and Shared: its loads answer ``DZ_ERR_ECC``, a CleanShared finds it with WasUnique clear and Error set and leaves it poisoned, and memory never receives the poisoned data
    * - ``feat_ecc_victim``
      - a dirty line with a latent double-bit error chosen as victim: the loads that need a way still complete, the line is never written back, it is logged with the interrupt and stays poisoned
    * - ``feat_ecc_tag``
@@ -164,7 +166,9 @@ Each counterexample that the protocol models found (``protocol_model.rst``, Coun
    * - ``top_m_load_register``
      - load-pipe registration against a fill install: 24 loads of a pending line, one a cycle, across the last R beat and the install. Each is answered within 3,000 cycles
 
-The retire bound (every MSHR freed within 4 cycles of its last R beat) has no test, because an MSHR being freed is not seen at the ports and the specification gives no bound on the AR or RACK that follows it.
+``top_store_merge_upgrade`` checks the rule for a store merged into a pending ReadShared at the ports (Ordering where requests meet). Every other MSHR is busy with fills that return later and a miss waits for a free MSHR. After the Shared fill, the next AR of the line must be a CleanUnique with the ARID of the ReadShared, and it must come before the AR of the waiting miss, because the MSHR is kept for the upgrade and not freed.
+
+The retire bound itself (every MSHR freed within 4 cycles of its last R beat) is not seen at the ports. What the ports show is the RACK that follows, and the specification bounds it (RACK and WACK): the RACK of a read whose last R handshake is in cycle t comes in cycle t + 1 to t + 6D + 13, with D = 4 when a line has four or more ACE beats and 8 otherwise (37 cycles at builds 0, 2 and 6, 61 at builds 4 and 7). The interconnect's checker holds every read of an L1 to this bound, coherent, CMO, DVM Complete and NC reads alike, in every top-level test, and fails a run when a RACK comes late or is still owed past the bound. The L2 states no such bound, so the check is off in the L2 testbench.
 
 Long random suite
 =================
@@ -176,6 +180,22 @@ Every L1 build runs the ``top_*long_*`` tests, each of 20,000 core operations ac
 - The flavors weight the mix: ``mix`` (loads, stores, atomics, LR/SC, CBOs, fences, NC and device accesses with exclusives), ``atomics``, ``cbo``, ``nc``, ``phantom`` (snoops of every read type, CleanShared and CleanInvalid from a master that is not modelled), ``busy`` (no gaps, slow interconnect), ``errors`` (R and B errors at 1 to 5 per thousand) and ``reset`` (four resets in mid-traffic, each followed by requests waiting for the first cycle after the sweep).
 
 The plusarg ``+pf_en`` sets CTRL.PF_EN in every cache before the traffic of a ``random`` or ``long`` test, so the same mixes run with the prefetcher on (``top_b2_long_pf``).
+
+Longer runs outside CI
+----------------------
+
+Seeds beyond the suite's are run by hand on the same tests with more operations, ``+max_cycles`` raised and ``+pf_en`` on about half of them. The table lists every such run to its end. Each failing seed goes into ``tests.list`` as a ``known`` test with its line in ``known_issues.rst``, and passing runs that cover a flavor or build the suite lacks join the suite.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - RTL
+     - Runs (flavor, seed, operations per core, prefetching)
+     - Result
+SWEEP_ROWS
+
+Not run in this sweep: build 6, every short ``random`` flavor with more operations, and the ``errors``, ``reset``, ``nc`` and ``phantom`` long flavors at builds 2, 4 and 7. The development machine ran at a load of about 30 on 8 cores, where one run of 40,000 operations took 12 to 50 minutes.
 
 With R errors on, a store whose line fill failed may be dropped. The model then treats every store and CBO_ZERO of that core and line that is younger than its last answered fence as possibly dropped: a load may return the value before it, and the final image may lack it.
 
@@ -303,9 +323,34 @@ Measurements
 
 The results as measured are in the README. Each test prints its figure against the target and fails when the target is missed.
 
+Line and branch coverage
+========================
+
+``make coverage`` builds the build-0 top-level testbench and the unit testbenches with Verilator's line coverage (``--coverage-line``) on the RTL only, runs the tests, and merges the points of every run per source line with ``scripts/coverage_report.py``. It fails below 90% of lines or of branches. It is not part of ``.ci/run``, because its instrumented build and runs took 24 minutes with two jobs on the loaded development machine.
+
+It ran once, on the RTL of 3b2677a (testbench of 8e491af), with 61 top-level tests at build 0 (every build-0 test of ``tests.list`` except the long random ones) and the 22 unit tests of L1 units at build 0 (``ace_master_b0``, ``ace_bypass_b0``, ``ace_ic_b0``, ``amo_alu``, ``apb_regs_l1``, ``data_array_b0``, ``data_scrub_b0``, ``evict_b0``, ``maint_flush_b0``, ``mshr_b0``, ``pf_b0``, ``pipe_replay``, ``pipe_snoop_resp``, the five ``prim_*`` tests, ``smb_buffer_b0``, ``snoop_unit_b0``, ``tag_array_b0`` and ``tag_plru_b0``). Every test passed except ``feat_ecc_poison_shared``, a listed known issue, whose points up to its failure are counted. ``ace_ic_b0`` was run a second time after its RACK bound fix.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measure
+     - Target
+     - Measured
+     - Make target
+   * - line points hit, RTL of the L1
+     - 90%
+     - 91.1% (622 of 683)
+     - ``make coverage``
+   * - branch points hit, RTL of the L1
+     - 90%
+     - 97.0% (980 of 1,010)
+     - ``make coverage``
+
+Verilator places line points on procedural blocks and their statements, not on continuous assignments or instances, so the eleven files of ``rtl/dz_l1_cache.f`` that hold only those (packages, ``dz_tag_array``, ``dz_tag_plru``, ``dz_pipe_main``, ``dz_onehot_to_bin``, the macro tilings and the build wrapper) have no points, and a figure over the whole file list would need toggle coverage, which was not measured. The only exclusion is the ASAP7 macro models under ``rtl/prim/asap7``, which stand in for the PDK's macros and are not shipped RTL. The files below 90% of lines are the SRAM wrappers (``dz_sram_sp`` 24%, ``dz_sram_1r1w`` 46%, whose macro-tiling branches are not built in simulation), the SECDED encoder and decoder and their shared functions (0% to 46% of lines, 100% of branches), ``dz_find_first`` (50%) and ``dz_pipe_main_decide`` (87.3%). The cover points of the test plan are counted separately by ``make test`` (see Cover points), and the coverage run hit 52 of the 66 at build 0.
+
 What is not verified yet
 ========================
 
 - The L2 testbench drives no DVM messages. APB is driven only by the ECC and flush tests, and the random tests inject no array errors.
 - The random ECC tests cannot tell which injected flips a hit consumed (see Feature tests). The log is polled every 40 cycles, so events that arrive together count once, with OVERFLOW. CE_COUNT saturation at 0xFFFF and PREADY low in the first cycle after reset are not tested.
-- Coverage, formal and mutation results are in ``formal.rst`` and ``mutants.rst`` where they exist. Line and branch coverage has not been measured.
+- Formal and mutation results are in ``formal.rst`` and ``mutants.rst``. Line and branch coverage was measured once at build 0 (see above), not at the corner builds and not for the L2, and toggle coverage was not measured.

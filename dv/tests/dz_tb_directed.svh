@@ -347,6 +347,67 @@
       final_check();
     endtask
 
+    // A store merged into a pending ReadShared keeps that MSHR. After a Shared fill the same
+    // MSHR issues CleanUnique, so a miss that waits for a free MSHR goes out after it.
+    task t_store_merge_upgrade();
+      u_ic.set_mode_fixed(60);
+      for (int round = 0; round < 6; round++) begin
+        addr_t x;
+        addr_t waiter;
+        addr_t others[$];
+        longint rs_at;
+        longint cu_at;
+        longint waiter_at;
+        int rs_id;
+        int cu_id;
+        int waiter_id;
+        logic [3:0] cu_snoop;
+        dz_tb_txn t;
+        dz_tb_txn s;
+        x = fresh_line();
+        t = ld(1, x);
+        wait_done(t);
+        others.delete();
+        for (int m = 1; m < Cfg.mshrs; m++) begin
+          others.push_back(fresh_line());
+        end
+        waiter = fresh_line();
+        fork
+          void'(ld(0, x + 16));
+          wait_ar(0, x, rs_at, rs_id);
+        join
+        s = st(0, DZ_ST_STORE, x + 8, 3, '0, round);
+        // every other MSHR busy with fills that return after the one of x
+        cycles(20 + 2 * round);
+        foreach (others[k]) begin
+          void'(ld(0, others[k]));
+        end
+        void'(ld(0, waiter));
+        fork
+          wait_ar_snoop(0, x, cu_at, cu_id, cu_snoop);
+          wait_ar(0, waiter, waiter_at, waiter_id);
+        join
+        if (cu_snoop != ArSnoopCleanUnique) begin
+          fail($sformatf("round %0d: AR snoop %b followed the ReadShared of 0x%0h, expected %s",
+                         round, cu_snoop, x, "CleanUnique"));
+        end
+        if (cu_id != rs_id) begin
+          fail($sformatf("round %0d: CleanUnique of 0x%0h has ARID %0d, its ReadShared had %0d",
+                         round, x, cu_id, rs_id));
+        end
+        if (cu_at > waiter_at) begin
+          fail($sformatf("round %0d: a miss waiting for a free MSHR issued AR in cycle %0d, %s %0d",
+                         round, waiter_at, "before the upgrade of the merged store in", cu_at));
+        end
+        fence(0);
+        t = ld(1, x + 8);
+        wait_done(t);
+        expect_value(t, stored(s), "load of another cache after the upgrade");
+        wait_all_idle();
+      end
+      final_check();
+    endtask
+
     // ATOMICS
     task t_lr_sc();
       addr_t x;
@@ -1247,6 +1308,7 @@
         "dvm":                  t_dvm();
         "clean_unique":         t_clean_unique();
         "store_merge_rs":       t_store_merge_rs();
+        "store_merge_upgrade":  t_store_merge_upgrade();
         "lr_sc":                t_lr_sc();
         "amo":                  t_amo();
         "cbo":                  t_cbo();

@@ -858,6 +858,87 @@
       final_check();
     endtask
 
+    // ECC: POISONED SHARED FILL
+    // Cache 0 holds a line SharedDirty and poisons it, cache 2 keeps a SharedClean copy. A
+    // ReadShared of cache 1 is then answered with PassDirty, IsShared and an error, and cache 1
+    // must hold the line poisoned and Shared: WasUnique clear, and kept by a CleanShared.
+    task t_feat_ecc_poison_shared();
+      model.allow_ecc_err = 1;
+      silent_poison = 1;
+      model.allow_bus_err = 1;
+      u_ic.set_mode_random();
+      for (int round = 0; round < 3; round++) begin
+        addr_t x;
+        addr_t a;
+        int way;
+        flip_t f;
+        dz_tb_txn t;
+        logic [4:0] cr;
+        x = fresh_line();
+        a = x + addr_t'(8 * $urandom_range(LineBytes / 8 - 1));
+        void'(st(0, DZ_ST_STORE, a));
+        fence(0);
+        t = ld(2, x + addr_t'(8 * $urandom_range(LineBytes / 8 - 1)));
+        wait_done(t);
+        cycles(30);
+        locate(0, a, way);
+        if (way < 0) begin
+          fail("the SharedDirty line to poison was not found in the data array");
+          continue;
+        end
+        inject_data(0, a, way, 2, 1'b1, f);
+        load_expect(0, a, DZ_ERR_ECC, "load of a SharedDirty word with a double-bit error", t);
+        cycles(4);
+        expect_ecc_log(0, 8'h1 << ErrUeData, SourceLoad, a, 1'b1,
+                       "double-bit error in a SharedDirty line", 3);
+        final_skip[x] = 1;
+
+        // the fill of cache 1 carries PassDirty, IsShared and the error
+        t = ld(1, x + addr_t'(8 * $urandom_range(LineBytes / 8 - 1)));
+        wait_done(t);
+        if (t.rsp_err == DZ_ERR_NONE) begin
+          fail("load whose ReadShared took a poisoned line answered without an error");
+        end
+        clear_log(0);
+        clear_log(1);
+        t = ld(1, x + addr_t'(8 * $urandom_range(LineBytes / 8 - 1)));
+        wait_done(t);
+        expect_err(t, DZ_ERR_ECC, "load of the line installed poisoned Shared");
+        clear_log(1);
+
+        // a CleanShared finds it Shared: WasUnique clear, Error set, the line kept poisoned
+        fork
+          phantom(x, AcSnoopCleanShared);
+          wait_cr(1, cr);
+        join
+        if (cr[CrWasUnique] || !cr[CrError] || !cr[CrIsShared]) begin
+          fail($sformatf("round %0d: CleanShared of a line filled poisoned Shared answered CR %b",
+                         round, cr));
+        end
+        cycles(4);
+        clear_log(1);
+        t = ld(1, x + 8);
+        wait_done(t);
+        expect_err(t, DZ_ERR_ECC, "load after CleanShared of a poisoned Shared line");
+        clear_log(1);
+        if (!memory_untouched(x)) begin
+          fail("data of a poisoned Shared line reached memory");
+        end
+      end
+      final_check();
+    endtask
+
+    // CR of the next snoop handshake of cache c
+    task wait_cr(int c, output logic [4:0] cr);
+      forever begin
+        @(posedge clk);
+        if (ace_req[c].cr_valid && ace_rsp[c].cr_ready) begin
+          cr = ace_req[c].cr.resp;
+          return;
+        end
+      end
+    endtask
+
     // ECC: DIRTY VICTIM WITH A DOUBLE-BIT ERROR
     // The error is latent when the line is chosen as victim; it must stay, poisoned
     task t_feat_ecc_victim();
@@ -2077,6 +2158,7 @@
         "feat_ecc_ue_clean":    t_feat_ecc_ue_clean();
         "feat_ecc_poison":      t_feat_ecc_poison();
         "feat_ecc_victim":      t_feat_ecc_victim();
+        "feat_ecc_poison_shared": t_feat_ecc_poison_shared();
         "feat_ecc_tag":         t_feat_ecc_tag();
         "feat_ecc_scrub":       t_feat_ecc_scrub();
         "feat_ecc_rand_single": t_feat_ecc_rand(1);

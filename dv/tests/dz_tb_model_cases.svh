@@ -12,6 +12,21 @@
       end
     endtask
 
+    // The same, with the AR snoop field
+    task wait_ar_snoop(int c, addr_t line, output longint at, output int id,
+                       output logic [3:0] snoop);
+      forever begin
+        @(posedge clk);
+        if (ace_req[c].ar_valid && ace_rsp[c].ar_ready &&
+            (addr_t'(ace_req[c].ar.addr) & ~addr_t'(LineBytes - 1)) == line) begin
+          at = longint'(cycle);
+          id = int'(ace_req[c].ar.id);
+          snoop = ace_req[c].ar.snoop;
+          return;
+        end
+      end
+    endtask
+
     // Cycle of the last R beat of cache c with ID id
     task wait_r_last(int c, int id, output longint at);
       forever begin

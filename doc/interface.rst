@@ -754,7 +754,7 @@ Ordering where requests meet
    * - Two loads to one address
      - their responses may come in any order. A later load never returns an older value of the address than an earlier load of the same core returned
    * - Store merged into a pending ReadShared
-     - the line is made Unique (CleanUnique after a Shared fill, or ReadUnique if the copy was lost) before the store is performed
+     - the line is made Unique (CleanUnique after a Shared fill, or ReadUnique if the copy was lost) before the store is performed. The CleanUnique is issued by the MSHR of the ReadShared, with its ARID, and that MSHR is not freed in between, so a miss that waits for a free MSHR does not take it
    * - Secondary miss to a pending line
      - merged into the line's MSHR. A load waits for the fill, and a store waits in the store-merge buffer
    * - Misses when every MSHR is busy

@@ -403,6 +403,8 @@ RACK and WACK
 
 RACK is a one-cycle pulse for every read transaction, in the order of the reads' last R handshakes. WACK is a one-cycle pulse for every write transaction, in the order of the B handshakes. For a coherent read, RACK is sent no earlier than the cycle after the new line state has been written, so a RACK can wait for the install of its own read and hold back the RACKs of later reads. An AR to a line is issued no earlier than the cycle in which the RACK of the previous read of that line is sent.
 
+The L1 sends the RACK of every read within 6 *D* + 13 cycles of its last R handshake. If that handshake is in cycle *t*, RACK is asserted in one of the cycles *t* + 1 to *t* + 6 *D* + 13. *D* is the depth of the RACK queue, 4 for lines of four or more ACE beats and 8 for lines of one or two beats, so the bound is 37 cycles at builds with four or more beats per line and 61 cycles at the others. Every last R beat takes a slot of the queue, which it gives back when its RACK is sent. A read whose last beat finds the queue full waits in the R buffer, so it can wait for the installs of the *D* reads ahead of it before it gets a slot, and for *D* more installs (of reads ahead of it, or behind it in the install arbitration) before its own. Installs enter the main pipe at least once every 3 cycles while one waits, and RACK follows the install's stage 0 by 5 cycles. With no other read waiting, RACK is asserted 7 cycles after the last R handshake. The L2 gives no such bound, because its installs also wait for room in the inner port's grant queue.
+
 At most one transaction per line is outstanding on ACE from one cache. A miss to a line that waits in the eviction buffer is issued after that line's B.
 
 Snoops

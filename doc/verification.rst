@@ -163,7 +163,7 @@ Each counterexample that the protocol models found (``protocol_model.rst``, Coun
    * - ``top_m_load_register``
      - load-pipe registration against a fill install: 24 loads of a pending line, one a cycle, across the last R beat and the install. Each is answered within 3,000 cycles
 
-The retire bound (every MSHR freed within 4 cycles of its last R beat) has no test, because an MSHR being freed is not seen at the ports and the specification gives no bound on the AR or RACK that follows it.
+An MSHR being freed is not seen at the ports. The retire bound (every MSHR freed within 4 cycles of its last R beat) is seen there as the RACK bound of the specification (RACK and WACK), which an assertion in the ACE master checks in every L1 simulation. The ACE checker does not check it yet.
 
 Long random suite
 =================

@@ -840,6 +840,8 @@ module dz_ace_master #(
   int unsigned       maint_count_q;
   port_line_t        owed_line_q           [OwedDepth];
   logic              owed_coherent_q       [OwedDepth];
+  longint unsigned   owed_time_q           [OwedDepth];  // cycle of the last R handshake
+  longint unsigned   cycle_q;
   int unsigned       owed_head_q;
   int unsigned       owed_count_q;
   logic              ar_coherent;
@@ -900,9 +902,11 @@ module dz_ace_master #(
       maint_count_q <= 0;
       owed_head_q   <= 0;
       owed_count_q  <= 0;
+      cycle_q       <= 0;
     end else begin
       int unsigned maint_count;
       int unsigned owed_count;
+      cycle_q <= cycle_q + 1;
       maint_count = maint_count_q;
       owed_count  = owed_count_q;
       if (ar_fire && !ar_fire_id[IdBits-1]) begin
@@ -918,6 +922,7 @@ module dz_ace_master #(
       if (r_fire && ace_rsp_i.r.last) begin
         owed_line_q[(owed_head_q + owed_count_q) % OwedDepth]     <= r_fire_line;
         owed_coherent_q[(owed_head_q + owed_count_q) % OwedDepth] <= r_fire_coherent;
+        owed_time_q[(owed_head_q + owed_count_q) % OwedDepth]     <= cycle_q;
         owed_count++;
         if (ace_rsp_i.r.id == MaintId) begin
           maint_head_q <= (maint_head_q + 1) % MaintOpen;
@@ -947,6 +952,30 @@ module dz_ace_master #(
   owed_rack_bound :
   assert property (owed_count_q < OwedDepth && maint_count_q < MaintOpen)
   else $error("dz_ace_master: more reads open than the line check can track");
+
+  // RACK bound of the L1: a read waits for at most RackDepth installs before it takes a slot
+  // and RackDepth more before its own, each within 3 cycles of the one before, and RACK comes
+  // 5 cycles after its install enters the main pipe.
+  localparam int unsigned RackBound = 6 * RackDepth + 13;
+
+  logic rack_late;
+
+  // The oldest read still owing its RACK after this cycle's RACK
+  always_comb begin
+    int unsigned owing;
+    int unsigned oldest;
+    owing     = ace_req_o.rack ? 1 : 0;
+    oldest    = (owed_head_q + owing) % OwedDepth;
+    rack_late = (owed_count_q > owing) && (cycle_q - owed_time_q[oldest] >= RackBound);
+  end
+
+  if (Cfg.variant == DZ_VARIANT_L1) begin : gen_rack_bound
+    rack_within_bound :
+    assert property (!rack_late)
+    else $error("dz_ace_master: RACK not sent within %0d cycles of the last R handshake",
+                RackBound);
+  end
+
 `endif
 
   // UNUSED INPUTS

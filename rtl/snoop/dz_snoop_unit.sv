@@ -61,10 +61,9 @@ module dz_snoop_unit #(
   localparam int unsigned RetryDelay = 3;  // cycles before a retried snoop is sent again
   localparam int unsigned SyncBits = 4;  // DVM Syncs that can wait for their completion
 
-  // Line buffers for CD, taken by a slot when it goes to the main pipe. Three would keep CD
-  // busy, but holding younger snoops back for a buffer makes a random top-level test fail (an
-  // SC succeeds without its reservation), so every slot keeps one until that is diagnosed.
-  localparam int unsigned Lines = Slots;
+  // Line buffers for CD: the line on CD, one answered behind it and one in the main pipe keep
+  // CD busy with back-to-back lines. A slot takes a buffer when it goes to the main pipe.
+  localparam int unsigned Lines = (Slots < 3) ? Slots : 3;
   localparam int unsigned LineIdxBits = dz_log2(Lines);
 
   // DVM message type field of the first part

@@ -595,7 +595,7 @@ A way whose tag was lost in both copies is never a victim and never hits. Any ac
 
 Bus errors:
 
-- R errors (SLVERR, DECERR) on a line fill install nothing and answer every merged request with ``DZ_ERR_BUS``. A posted store whose fill failed is dropped and logged as a bus error. A fill answered with PassDirty and an error installs the line poisoned, and a waiting partial store to it is dropped and logged the same way.
+- R errors (SLVERR, DECERR) on a line fill install nothing and answer every merged request with ``DZ_ERR_BUS``. A posted store whose fill failed is dropped and logged as a bus error. A fill answered with PassDirty and an error installs the line poisoned, and a waiting partial store to it is dropped and logged the same way. In the L1, a ReadShared answered with PassDirty, IsShared and an error installs the line in the poisoned Shared state, the state of a line poisoned while SharedDirty (see Snoops), because other caches may still hold clean copies. The L2 installs such a line poisoned Unique.
 - B errors on WriteBack, WriteClean and NC writes are logged.
 
 When ``CTRL.ECC_CORR_EN`` is clear, returned data is still corrected, but repairs write no corrected line back. The error stays in the array, and each access and scrub that meets it logs it again. Uncorrectable errors are handled as above in both settings.

@@ -416,14 +416,22 @@ module dz_mshr_file #(
   end
 
   // Install state from the transaction and RRESP. An error with PassDirty installs the
-  // line poisoned, because the dirty data has no other owner.
+  // line poisoned, because the dirty data has no other owner. The L1 keeps a ReadShared
+  // answered with IsShared in the poisoned Shared state, since other caches may hold it clean.
+  // The L2 has no poisoned Shared state and installs it poisoned Unique.
   always_comb begin
     logic pass_dirty;
     logic shared;
     pass_dirty = pass_dirty_q[inst_idx_o];
-    shared     = shared_q[inst_idx_o];
+    shared     = shared_q[inst_idx_o] && (op_q[inst_idx_o] == DZ_MSHR_READ_SHARED);
     if (err_q[inst_idx_o]) begin
-      inst_state_o = pass_dirty ? DZ_STATE_PD : DZ_STATE_I;
+      if (!pass_dirty) begin
+        inst_state_o = DZ_STATE_I;
+      end else if (shared && (Cfg.variant == DZ_VARIANT_L1)) begin
+        inst_state_o = DZ_STATE_PS;
+      end else begin
+        inst_state_o = DZ_STATE_PD;
+      end
     end else begin
       unique case (op_q[inst_idx_o])
         DZ_MSHR_READ_SHARED: begin

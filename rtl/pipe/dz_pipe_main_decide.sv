@@ -465,10 +465,10 @@ module dz_pipe_main_decide #(
         if (s2_op_i.inst_err) begin
           // Dirty data that arrived with an error has no other owner: keep it poisoned
           s2_dec.mshr_done = 1'b1;
-          if (s2_op_i.inst_state == DZ_STATE_PD) begin
+          if (dz_state_poisoned(s2_op_i.inst_state)) begin
             s2_dec.tag_wr    = 1'b1;
             s2_dec.tag_mask  = Ways'(1) << s2_op_i.way;
-            s2_dec.tag_state = DZ_STATE_PD;
+            s2_dec.tag_state = s2_op_i.inst_state;
           end
         end else if ((mshr_ent_op_i[s2_dec.mshr_idx] == DZ_MSHR_CLEAN_UNIQUE) &&
                      (mshr_ent_lost_i[s2_dec.mshr_idx] || !s2_hit)) begin

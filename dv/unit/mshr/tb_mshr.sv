@@ -216,6 +216,7 @@ module tb_mshr #(
   int                             installs = 0;
   int                             error_installs = 0;
   int                             poisoned_installs = 0;
+  int                             poisoned_shared_installs = 0;
   int                             max_retire = 0;
   int                             bound_checked = 0;
   bit                             bound_phase = 1'b1;
@@ -241,7 +242,11 @@ module tb_mshr #(
   endtask
 
   function automatic dz_state_e expected_state(int idx);
-    if (m_err[idx]) return m_pass_dirty[idx] ? DZ_STATE_PD : DZ_STATE_I;
+    if (m_err[idx]) begin
+      if (!m_pass_dirty[idx]) return DZ_STATE_I;
+      if (m_shared[idx] && (Cfg.variant == DZ_VARIANT_L1)) return DZ_STATE_PS;
+      return DZ_STATE_PD;
+    end
     case (m_op[idx])
       DZ_MSHR_READ_SHARED:
       if (m_shared[idx]) return m_pass_dirty[idx] ? DZ_STATE_SD : DZ_STATE_SC;
@@ -346,8 +351,9 @@ module tb_mshr #(
     end
 
     $display(
-        "tb_mshr cfg %0d: %0d allocations, %0d installs (%0d errors, %0d poisoned), %0d reissues, %0d interleaved beats, %0d cycles",
-        CfgSel, allocs_done, installs, error_installs, poisoned_installs, reissues_done,
+        "tb_mshr cfg %0d: %0d allocations, %0d installs (%0d errors, %0d poisoned, %0d of them Shared), %0d reissues, %0d interleaved beats, %0d cycles",
+        CfgSel, allocs_done, installs, error_installs, poisoned_installs, poisoned_shared_installs,
+        reissues_done,
         interleaved_beats, cycle);
     $display(
         "tb_mshr cfg %0d: retire bound %0d cycles after the last beat (limit %0d), %0d measured",
@@ -687,7 +693,8 @@ module tb_mshr #(
     end
     installs++;
     if (m_err[idx]) error_installs++;
-    if (state == DZ_STATE_PD) poisoned_installs++;
+    if (dz_state_poisoned(state)) poisoned_installs++;
+    if (state == DZ_STATE_PS) poisoned_shared_installs++;
     if (bound_phase) begin
       int retire = cycle + 3 - m_last_beat_cycle[idx];
       bound_checked++;

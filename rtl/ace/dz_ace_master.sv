@@ -963,18 +963,14 @@ module dz_ace_master #(
   // The oldest read still owing its RACK after this cycle's RACK
   always_comb begin
     int unsigned owing;
-    int unsigned oldest;
     owing     = ace_req_o.rack ? 1 : 0;
-    oldest    = (owed_head_q + owing) % OwedDepth;
-    rack_late = (owed_count_q > owing) && (cycle_q - owed_time_q[oldest] >= RackBound);
+    rack_late = (owed_count_q > owing) &&
+                (cycle_q - owed_time_q[(owed_head_q + owing) % OwedDepth] >= 64'(RackBound));
   end
 
-  if (Cfg.variant == DZ_VARIANT_L1) begin : gen_rack_bound
-    rack_within_bound :
-    assert property (!rack_late)
-    else $error("dz_ace_master: RACK not sent within %0d cycles of the last R handshake",
-                RackBound);
-  end
+  rack_within_bound :
+  assert property (Cfg.variant != DZ_VARIANT_L1 || !rack_late)
+  else $error("dz_ace_master: RACK not sent within %0d cycles of the last R handshake", RackBound);
 
 `endif
 

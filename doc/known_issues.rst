@@ -13,8 +13,6 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``top_b4_long_mix``
-     - in the last run, on the RTL before RACKs were put in R-last order, the load-order errors were gone but the run hung at cycle 151,220: a CBO_ZERO of core 0 (issued in cycle 103,862) was never answered although its MakeUnique completed and its line was installed UniqueDirty. It was not being retried for an older load of its line. Not traced further, and not rerun on the merged RTL
    * - ``feat_ecc_poison_shared``
      - a fill answered with PassDirty, IsShared and an error installs the line poisoned Unique, not poisoned Shared as the specification gives (Snoops). On the RTL of 3b2677a cache 1 then answers a CleanShared of the line with CR 11011 (WasUnique set) where the poisoned Shared row gives 01011, while cache 2 still holds a SharedClean copy
    * - ``l2tb_snoop_idle_b1``
@@ -63,17 +61,17 @@ Not built or not measured
 - A main-pipe access that reads an uncorrectable word is cancelled in stage 3 from the decoded data, and a repair's tag write and corrected-line write are chosen there too. This puts the data-RAM read and SECDED decode in front of the next main-pipe read enable and the data macro address. In ``make synth`` of fa94b6f it is the worst path, +160.8 ps at the slow corner without wires, less than the 10% of the period we keep as margin after synthesis (``doc/timing.rst``), and we expect it to fail after placement. Moving the cancel one stage later needs a fifth main-pipe stage: the same-set interlock must then cover stage 3, stage-4 tag writes must be bypassed to stage 1, and MSHR and eviction-entry allocations must all move to stage 4 so that the MSHR file still takes one command a cycle, which adds a cycle to the MSHR retirement bound and to the snoop answer. Reading all ways of the line in stage 1 instead would take the decode and the compare off those paths without a new stage, at the cost of four times the main-pipe read energy and a bank write-queue lookup of every way. Neither is built.
 - A load whose word is uncorrectable in a line that is not poisoned replays until its repair has run. The repair goes ahead of every main-pipe source except fill installs, but the specification gives no bound for that wait.
 - A posted store dropped on a poisoned way or set is logged as POISON but is not reported to the next fence.
-- The L2 has no poisoned Shared state, so a fill of the L2 answered with PassDirty, IsShared and an error cannot keep the Shared attribute (the L1 case is ``feat_ecc_poison_shared`` above).
+- The L2 has no poisoned Shared state. A fill answered with PassDirty, IsShared and an error installs the line poisoned Unique there, and only an L1 repair keeps the Shared attribute of a line it poisons.
 - The top-level monitor accepts, for any snoop whose CR follows an AW of its line, an answer from the line as it was before that write, without checking that the snoop came before AWVALID. With R errors on, stores that a failed fill may have dropped are counted as possibly dropped, which weakens the load checks of those runs. The store-merge-buffer-full and replay-queue-full cover points are read from a held-off store or load channel, which stands in for them.
 - ECC at the top level: errors are injected by a testbench backdoor into the behavioral SRAM models (see the verification notes). The random ECC tests cannot tell which injected flips a hit consumed, so they check that no error is returned as good data and count the reports per set, not per flip.
 - Timing: the whole-L1 ``make synth`` run on 4722bee fails 2.5 ns at the slow corner without wires, worst setup slack -320.6 ps with 812 failing endpoints in 8 groups, hold +30.8 ps (``doc/timing.rst``). The worst group (768 endpoints) runs from the main tag RAM through the tag check and compare, the stage-2 lookup and decision and the bank select of the data array to the data macros' address pins in one cycle. The other seven are the stage-3 ECC cancel above, now failing by 128.6 to 197.9 ps. Neither is fixed in this RTL.
 - Placement timing (``make pnr PNR_STAGE=gp``, one unit at a time on 0503a70, estimated wires, before timing repair): the load pipe (+237.4 ps) and the ACE master (+217.2 ps) meet 2.5 ns but with less than the 250 ps we keep at this stage. Both worst paths are combinational from an input port to an output port: the load pipe's stage-2 tag compare into the replay-queue update, and the ACE master's compare of request and RACK lines into every channel ready (``doc/timing.rst``). The MSHR file, eviction buffer, snoop unit, replay queue, store-merge buffer, main pipe and the L2 main pipe were not placed on this RTL, and no unit has been routed.
-- Area: the snoop unit keeps one line of CD data per AC slot. With three line buffers, taken at dispatch, it is about 14,000 cells smaller. On the RTL with RACKs in R-last order, ``top_rand_c2`` (seed 102) passes with three buffers, as do 15 more seeds of the two-core random test and 6 of the four-core atomics test, so the SC that succeeded without its reservation was not seen again and its cause is still not known. The three buffers are not in the RTL, because with their snoop timing ``top_long_busy`` (a load returns the bytes of a younger store of its own core) and ``top_long_reset`` (a load returns a value newer than a later load saw) fail at build 0, the load-order failure classes listed above.
+- Snoop line buffers: the snoop unit holds CD data in three line buffers taken at dispatch instead of one per AC slot. An SC that succeeded without its reservation was once seen with three buffers in ``top_rand_c2`` (seed 102) and its cause was never found. It was not seen again in that test, 15 more seeds of the two-core random test and 6 of the four-core atomics test, nor in the build-0, build-2 and build-4 random and long tests of ``tests.list`` run before the buffers went in. ``top_long_busy`` and ``top_long_reset``, which failed with the three buffers before the load-order fixes, pass.
 - Synthesis: the L2 default build synthesizes (345,939 cells on 9a83027) but fails 2.5 ns before placement, worst setup slack -2,810.9 ps at WC (``doc/timing.rst``). Most of it is the unbuffered reset-sweep net to the tag macros, but an MSHR valid bit through the main pipe's arbitration, commit and snoop answer into the snoop line buffers fails by 72.8 ps in logic alone.
 - Layout: ``make pnr`` has not been run to completion for any block. The L1 default is about 259,000 cells, past the 40,000 at which units are laid out one by one. On the RTL of 4087157 only the bank write queue (+934 ps) and the main pipe were taken to global placement (``doc/timing.rst``), and the main pipe needs 12% utilization for its 5,484 pins. The MSHR file was routed earlier with no router DRC violations, but its post-route timing was not reported. Units that take type parameters need build wrappers before the flow can take them, and the data array (about 62,000 cells) must be split first.
 - CI time: one ``.ci/run`` in a fresh clone with an empty HOME took 22 minutes 16 seconds of wall clock on the 8-core development machine, with one hand-run mutant check beside it for its first ten minutes (lint, elab and formal about 5 minutes, then the mutants beside the tests, the tests 17 minutes). A machine with fewer cores takes longer in proportion.
 - Line and branch coverage was measured once, at build 0 on the L1 (91.1% of lines, 97.0% of branches, ``verification.rst``), not at the corner builds and not for the L2, and ``.ci/run`` does not run it. Verilator counts no points on continuous assignments, so the figure covers procedural code only, and toggle coverage was not measured. Mutant rows 6, 11 and 19 are held out of CI for want of a test that catches them (``doc/mutants.rst``). The draw put no row on the scrubber (``dz_data_scrub``), so it has no mutant row.
-- The MSHR retirement bound that the pipeline model checks is not seen at the ports, because an MSHR being freed has no signal there. It is asserted in the MSHR file (the install frees or reissues its entry in its own stage 3), and that assertion runs in every simulation that includes the MSHR file. At the ports the interconnect's checker holds every RACK of an L1 to the specification's bound after its last R beat, in every top-level test. That bound (37 or 61 cycles) is far looser than the 4-cycle retirement, so a retirement a few cycles late is not caught at the ports.
+- The RACK bound of the specification (RACK and WACK) is asserted in the ACE master of every L1 simulation, from the ports' handshakes, and the testbench's ACE checker holds every read of an L1 to it in every top-level test. It stands in at the ports for the MSHR retirement bound of the pipeline model (4 cycles), which is far tighter and is asserted only in the MSHR file, so a retirement a few cycles late is not caught at the ports. The bound holds only while the bank write queues take fill words and MakeUnique installs within a few cycles.
 - The replay queue's same-word load order (a load waits for older loads of its core word) is checked at the top level only. The unit test and the proof harness give their requests different words or four words at random, and neither asserts the order itself.
 - The L1 and L2 tops repeat large wiring blocks (the instantiation of the shared units), and the L2 main pipe (``dz_pipe_l2_main_lookup.sv``) repeats parts of the lookup of the L1 main pipe. A shared unit-wiring layer would remove most of it.
 - The L2 rumur model has one line, so the design-review case R7 (releases stuck behind acquires of other lines) is not model-checked, and it has no errors, reset, CBOs or uncached accesses (``doc/protocol_model.rst``).

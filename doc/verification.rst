@@ -168,7 +168,7 @@ Each counterexample that the protocol models found (``protocol_model.rst``, Coun
 
 ``top_store_merge_upgrade`` checks the rule for a store merged into a pending ReadShared at the ports (Ordering where requests meet). Every other MSHR is busy with fills that return later and a miss waits for a free MSHR. After the Shared fill, the next AR of the line must be a CleanUnique with the ARID of the ReadShared, and it must come before the AR of the waiting miss, because the MSHR is kept for the upgrade and not freed.
 
-The retire bound itself (every MSHR freed within 4 cycles of its last R beat) is not seen at the ports. What the ports show is the RACK that follows, and the specification bounds it (RACK and WACK): the RACK of a read whose last R handshake is in cycle t comes in cycle t + 1 to t + 6D + 13, with D = 4 when a line has four or more ACE beats and 8 otherwise (37 cycles at builds 0, 2 and 6, 61 at builds 4 and 7). The interconnect's checker holds every read of an L1 to this bound, coherent, CMO, DVM Complete and NC reads alike, in every top-level test, and fails a run when a RACK comes late or is still owed past the bound. The L2 states no such bound, so the check is off in the L2 testbench.
+The retire bound itself (every MSHR freed within 4 cycles of its last R beat) is not seen at the ports. What the ports show is the RACK that follows, and the specification bounds it (RACK and WACK): the RACK of a read whose last R handshake is in cycle t comes in cycle t + 1 to t + 6D + 13, with D = 4 when a line has four or more ACE beats and 8 otherwise (37 cycles at builds 0, 2 and 6, 61 at builds 4 and 7). The interconnect's checker holds every read of an L1 to this bound, coherent, CMO, DVM Complete and NC reads alike, in every top-level test, and fails a run when a RACK comes late or is still owed past the bound. An assertion in the ACE master checks the same bound inside every L1 simulation. The L2 states no such bound, so the check is off in the L2 testbench.
 
 Long random suite
 =================

@@ -193,9 +193,24 @@ Seeds beyond the suite's are run by hand on the same tests with more operations,
      - RTL
      - Runs (flavor, seed, operations per core, prefetching)
      - Result
-SWEEP_ROWS
+   * - 0
+     - 4722bee
+     - mix 11001 (5,000 pf), atomics 11002 (5,000), mix 12001 (10,000 pf), atomics 12002 (10,000), cbo 12003 (10,000 pf), busy 12004 (10,000), errors 12005 (10,000 pf), nc 1005 (5,000 pf)
+     - failed: errors 12005; the others passed
+   * - 2
+     - 4722bee
+     - mix 22001 (20,000 pf), atomics 22002 (20,000), cbo 22003 (20,000 pf), busy 22004 (20,000), errors 22005 (20,000 pf)
+     - failed: errors 22005; the others passed
+   * - 4
+     - 4722bee
+     - mix 42001 (20,000 pf), atomics 42002 (20,000), cbo 42003 (20,000 pf)
+     - all passed
+   * - 7
+     - 4722bee
+     - mix 72001 (20,000), atomics 72002 (20,000 pf), cbo 72003 (20,000)
+     - all passed
 
-Not run in this sweep: build 6, every short ``random`` flavor with more operations, and the ``errors``, ``reset``, ``nc`` and ``phantom`` long flavors at builds 2, 4 and 7. The development machine ran at a load of about 30 on 8 cores, where one run of 40,000 operations took 12 to 50 minutes.
+Operations are per core, at four caches for build 0 and two for the others, and ``pf`` marks ``+pf_en``. Not run in this sweep: build 6, every short ``random`` flavor with more operations, the ``reset``, ``nc`` and ``phantom`` long flavors with more operations, and the ``errors`` and ``busy`` flavors at builds 4 and 7. The development machine ran at a load of about 30 on 8 cores, where one run of 40,000 operations took 12 to 50 minutes.
 
 With R errors on, a store whose line fill failed may be dropped. The model then treats every store and CBO_ZERO of that core and line that is younger than its last answered fence as possibly dropped: a load may return the value before it, and the final image may lack it.
 
@@ -328,7 +343,7 @@ Line and branch coverage
 
 ``make coverage`` builds the build-0 top-level testbench and the unit testbenches with Verilator's line coverage (``--coverage-line``) on the RTL only, runs the tests, and merges the points of every run per source line with ``scripts/coverage_report.py``. It fails below 90% of lines or of branches. It is not part of ``.ci/run``, because its instrumented build and runs took 24 minutes with two jobs on the loaded development machine.
 
-It ran once, on the RTL of 3b2677a (testbench of 8e491af), with 61 top-level tests at build 0 (every build-0 test of ``tests.list`` except the long random ones) and the 22 unit tests of L1 units at build 0 (``ace_master_b0``, ``ace_bypass_b0``, ``ace_ic_b0``, ``amo_alu``, ``apb_regs_l1``, ``data_array_b0``, ``data_scrub_b0``, ``evict_b0``, ``maint_flush_b0``, ``mshr_b0``, ``pf_b0``, ``pipe_replay``, ``pipe_snoop_resp``, the five ``prim_*`` tests, ``smb_buffer_b0``, ``snoop_unit_b0``, ``tag_array_b0`` and ``tag_plru_b0``). Every test passed except ``feat_ecc_poison_shared``, a listed known issue, whose points up to its failure are counted. ``ace_ic_b0`` was run a second time after its RACK bound fix.
+It ran once, on the RTL of 3b2677a (testbench of 8e491af), with 61 top-level tests at build 0 (every build-0 test of ``tests.list`` except the long random ones) and the 22 unit tests of L1 units at build 0 (``ace_master_b0``, ``ace_bypass_b0``, ``ace_ic_b0``, ``amo_alu``, ``apb_regs_l1``, ``data_array_b0``, ``data_scrub_b0``, ``evict_b0``, ``maint_flush_b0``, ``mshr_b0``, ``pf_b0``, ``pipe_replay``, ``pipe_snoop_resp``, the five ``prim_*`` tests, ``smb_buffer_b0``, ``snoop_unit_b0``, ``tag_array_b0`` and ``tag_plru_b0``). Every test passed except ``feat_ecc_poison_shared``, which failed on that RTL because the poisoned Shared fill was not built yet (it passes on 07106b2), and whose points up to its failure are counted. ``ace_ic_b0`` was run a second time after its RACK bound fix.
 
 .. list-table::
    :header-rows: 1

@@ -379,7 +379,7 @@ L2 default build
      - -59.7
      - 7
 
-The first two groups are one register, the end of the reset sweep, driving the write data and address of 144 macros through a handful of cells with no buffering, because synthesis does not buffer high fanout. They are expected to close when placement buffers the net, which has not been run. The other two are logic: an MSHR valid bit goes through the MSHR install arbiter, the main pipe's arbitration and stage-3 commit and its snoop answer into the snoop unit's line buffers, about 55 cells in one cycle. That path has to be cut in the RTL.
+The first two groups are one register, the end of the reset sweep, driving the write data and address of 144 macros through a handful of cells with no buffering, because synthesis does not buffer high fanout. They are expected to close when the net is buffered, and the buffered estimate of ``syn/timing.tcl`` (from 9111e25) reports the netlist that way, but the L2 has not been synthesized again since. The other two groups are logic: an MSHR valid bit goes through the MSHR install arbiter, the main pipe's arbitration and stage-3 commit and its snoop answer into the snoop unit's line buffers, about 55 cells in one cycle. A stage-3 output should not depend on a stage-0 input in the same cycle, so the dependency has to be cut in the main pipe's RTL. Registering the snoop answer instead would add a cycle to the snoop response, which the L2 snoop target cannot spare. No L2 synthesis after 9a83027 has been run, so these groups are not measured on the present RTL.
 
 Layout
 ======

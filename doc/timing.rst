@@ -286,7 +286,7 @@ Line-sized state is kept in flip-flops only where it is read in parallel. Every 
      - not changed
      - e85d3bc
 
-From 2106ea8 the snoop unit keeps three lines of CD data (``Lines = min(Slots, 3)``), taken at dispatch, instead of one per AC slot (eight at the L1 default). The first attempt at this (a0c1265) was returned to one line per slot before it landed. The three-buffer unit met 2.5 ns alone with +1,240.4 ps of setup slack at WC and +35.4 ps of hold at BC (``make synth SYNTH_TOP=dz_snoop_build``, 4043ea7).
+From 2106ea8 the snoop unit keeps three lines of CD data (``Lines = min(Slots, 3)``), taken at dispatch, instead of one per AC slot (eight at the L1 default). An earlier version with three buffers (a0c1265) had been returned to one line per slot. The three-buffer unit met 2.5 ns alone with +1,240.4 ps of setup slack at WC and +35.4 ps of hold at BC (``make synth SYNTH_TOP=dz_snoop_build``, 4043ea7).
 
 Each bank write queue holds eight entries of set, way, one 64-bit word and its poison bit, and it is looked up by the load pipe for every way of one set and by the main pipe for one way. Entries stay where they were pushed under one-hot read and write pointers, so a drain only rotates the read pointer and the head is an AND-OR of the entries. A push marks every older entry of its set and way as shadowed, so each set and way has at most one live entry and a lookup is a set compare per entry, a way decode and an OR, with no youngest-entry search. The lookup registers hold a 3-bit slot per way. The queue exports its entries and these slots, and the data array picks the load-pipe bank first and then reads one word per way, so the per-way multiplexers exist once and not once per bank. The main pipe's word is still read inside each queue. At build 6 (16 ways, 128-bit banks) the queues were also the largest part of the simulation model, and with these changes the C++ that Verilator generates for the top-level testbench at build 6 went from 75 MB to 45 MB.
 

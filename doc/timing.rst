@@ -240,6 +240,29 @@ Paths are grouped by start and end register with bit indices removed. At 4722bee
 
 The worst path leaves a main tag RAM (218 ps clock to output), checks the tag ECC and compares the tag in ``u_tag_main`` (about 770 ps), runs through the stage-2 lookup and decision in ``u_main.u_decide`` (about 1,930 ps), and then through the bank arbitration and write-queue address select of ``u_data`` to the data macros' address pins. Its last net drives twelve macro pins with no buffer (408 ps, 850 ps of slew), so buffering will recover part of it, but about 1,900 ps of logic stays between the tag RAM and the bank select. The ``mp_way_q`` groups are the stage-3 ECC cancel described at fa94b6f: the main-pipe read word is decoded (about 860 ps), cancels the operation in ``u_main.u_commit``, and goes through ``u_decide`` into the bank queues and the macro enables. Both are fixed in the RTL of the main pipe, not here, and the fixes are tracked in the known issues.
 
+With the stage-3 cancel change
+------------------------------
+
+``make synth`` was run again on 952d2b7, the main-pipe change that keeps the stage-3 data check off the stage-2 decision and the RAM enables, merged with the RTL of 0503a70. It maps to 245,917 cells and 30,235 flip-flops, with no change of more than 2% in any unit, and it is the first whole-L1 run with the buffered estimate (31 drivers resized, no buffer added).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - As synthesized
+     - Buffered estimate
+   * - worst setup slack (WC)
+     - -363.9 ps
+     - -185.5 ps
+   * - failing setup endpoints (WC)
+     - 980 in 4 groups
+     - 980 in 4 groups
+   * - worst hold slack (BC, ideal clock)
+     - +30.8 ps
+     - +30.8 ps
+
+All four failing groups start at the main tag RAM read data and end in the data array: the macro address (-363.9 ps, 768 endpoints), the bank queues' load-pipe slot and hit outputs (-54.1 and -29.3 ps) and the macro chip enable (-29.0 ps). The stage-3 cancel no longer fails. Its worst paths run from ``u_data/mp_way_q`` through the decode and ``u_main.u_commit`` to the MSHR free count (+226.7 ps) and to the write data of both tag copies through the tag encoder (+243.8 ps), both under the 250 ps margin.
+
 Ports
 -----
 

@@ -243,7 +243,7 @@ The worst path leaves a main tag RAM (218 ps clock to output), checks the tag EC
 With the stage-3 cancel change
 ------------------------------
 
-``make synth`` was run again on 952d2b7, the main-pipe change that keeps the stage-3 data check off the stage-2 decision and the RAM enables, merged with the RTL of 0503a70. It maps to 245,917 cells and 30,235 flip-flops, with no change of more than 2% in any unit, and it is the first whole-L1 run with the buffered estimate (31 drivers resized, no buffer added).
+``make synth`` was run again on 952d2b7, the main-pipe change that keeps the stage-3 data check off the stage-2 decision and the RAM enables, merged with the RTL of 0503a70. It maps to 245,917 cells and 30,235 flip-flops, and it is the first whole-L1 run with the buffered estimate (31 drivers resized, no buffer added).
 
 .. list-table::
    :header-rows: 1

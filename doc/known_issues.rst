@@ -13,6 +13,8 @@ Failing tests
 
    * - Test
      - Reason
+   * - ``top_long_errors_s12005``
+     - a seed of the longer runs outside CI, failing on the RTL of 07106b2. With R and B errors on and prefetching enabled, a load of core 3 (cycle 49,825) returns the value of an older store of its own core and misses core 3's store to the same bytes issued at cycle 46,852, which precedes it in program order. No failed fill of the line was seen by the model in between. On 4722bee the same seed failed instead on a failed NC SC taken as not performed, which the model has since corrected, and on a ReadUnique snoop answered with PassDirty for a line the monitor held clean, which did not recur on 07106b2. Not yet traced
    * - ``top_b2_long_errors_s22005``
      - a seed of the longer runs outside CI, on the RTL of 4722bee (not rerun on later RTL). With R and B errors on, an AMO_MINU of core 1 (cycle 48,994) returns the value of an older store of its own core to the same bytes and misses core 1's store issued at cycle 48,550, which precedes it in program order. Two more loads return values older than their core already wrote or saw. No failed fill of the line was seen by the model in between. Not yet traced
    * - ``l2tb_snoop_idle_b1``

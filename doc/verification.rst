@@ -196,11 +196,11 @@ Seeds beyond the suite's are run by hand on the same tests with more operations,
    * - 0
      - 4722bee
      - mix 11001 (5,000 pf), atomics 11002 (5,000), mix 12001 (10,000 pf), atomics 12002 (10,000), cbo 12003 (10,000 pf), busy 12004 (10,000), errors 12005 (10,000 pf), nc 1005 (5,000 pf)
-     - failed: errors 12005; the others passed
+     - failed: errors 12005 (``top_long_errors_s12005``, which fails again on 07106b2); the others passed
    * - 2
      - 4722bee
      - mix 22001 (20,000 pf), atomics 22002 (20,000), cbo 22003 (20,000 pf), busy 22004 (20,000), errors 22005 (20,000 pf)
-     - failed: errors 22005; the others passed
+     - failed: errors 22005 (``top_b2_long_errors_s22005``); the others passed
    * - 4
      - 4722bee
      - mix 42001 (20,000 pf), atomics 42002 (20,000), cbo 42003 (20,000 pf)

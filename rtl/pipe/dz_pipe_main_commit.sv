@@ -51,9 +51,10 @@ module dz_pipe_main_commit #(
     output dz_pkg::dz_state_e s3_tag_state_o,
     output logic s3_plru_wr_o,
     output logic [TreeBits-1:0] s3_plru_bits_o,
-    output logic s3_mshr_alloc_o,
+    output logic s3_mshr_alloc_o,  // counted before the data check
     output logic s3_mshr_release_o,
-    output logic s3_ev_alloc_o,
+    output logic s3_ev_alloc_o,  // counted before the data check
+    output logic s3_alloc_doubt_o,  // either allocation may still be cancelled
     // Tag and PLRU writes
     output logic tag_wr_en_o,
     output logic [SetBits-1:0] tag_wr_set_o,
@@ -214,20 +215,30 @@ module dz_pipe_main_commit #(
   assign s3_scrub_inval = s3_scrub_ue && !dz_state_dirty(s3_dec_q.tag_state);
   assign s3_kind = s3_cancel ? DZ_SR_RETRY : s3_dec_q.rsp_kind;
 
-  // A repair that reads an uncorrectable word invalidates a clean line and poisons a dirty one,
-  // which keeps its Shared or Unique attribute
-  assign s3_tag_wr_o = s3_valid_i && ((s3_dec_q.tag_wr && !s3_cancel) || s3_scrub_ue);
+  // Nothing decoded from the data read reaches a RAM enable or address in this cycle. The tag
+  // write enable comes from stage 2 alone: a cancelled operation writes the way's old state back,
+  // and a scrub that reads its line always writes the tag, which invalidates a clean line and
+  // poisons a dirty one when a word is uncorrectable. Poisoned lines keep Shared or Unique.
+  assign s3_tag_wr_o = s3_valid_i && s3_dec_q.tag_wr;
   assign s3_tag_mask_o = s3_dec_q.tag_mask;
   assign s3_tag_value_o = s3_dec_q.tag_value;
-  assign s3_tag_state_o = !s3_scrub_ue ? s3_dec_q.tag_state :
+  assign s3_tag_state_o = s3_cancel ? s3_dec_q.tag_old :
+                          !s3_scrub_ue ? s3_dec_q.tag_state :
                           s3_scrub_inval ? DZ_STATE_I :
                           dz_state_unique(s3_dec_q.tag_state) ? DZ_STATE_PD : DZ_STATE_PS;
   assign s3_plru_wr_o = s3_valid_i && s3_dec_q.plru_wr;
   assign s3_plru_bits_o = s3_dec_q.plru_bits;
-  assign s3_mshr_alloc_o = s3_valid_i && s3_dec_q.mshr_cmd && !s3_cancel &&
-                           (s3_dec_q.mshr_op == DZ_MSHR_CMD_ALLOC);
+
+  // Stage 2 counts this cycle's allocations as taken even when the data check cancels them, so its
+  // victim read does not wait for the decode. A miss that finds no MSHR or eviction entry only
+  // because of such an allocation retries at once instead of sleeping on a wake-up.
+  logic s3_ev_take;
+
+  assign s3_mshr_alloc_o = s3_valid_i && s3_dec_q.mshr_cmd && (s3_dec_q.mshr_op == DZ_MSHR_CMD_ALLOC);
   assign s3_mshr_release_o = s3_valid_i && s3_dec_q.mshr_cmd && (s3_dec_q.mshr_op == DZ_MSHR_CMD_FREE);
-  assign s3_ev_alloc_o = s3_valid_i && s3_dec_q.ev_alloc && !s3_cancel;
+  assign s3_ev_alloc_o = s3_valid_i && s3_dec_q.ev_alloc;
+  assign s3_alloc_doubt_o = s3_dec_q.ue_cancel && (s3_mshr_alloc_o || s3_ev_alloc_o);
+  assign s3_ev_take = s3_ev_alloc_o && !s3_cancel;
 
   // The MSHR file allocates its registered free index of this cycle, which can differ from the
   // one seen in stage 2 when another entry was freed in between
@@ -313,7 +324,7 @@ module dz_pipe_main_commit #(
   assign rack_line_o = s3_op_i.line;
 
   // Victim to the eviction buffer; a clean victim is dropped when Evict messages are off
-  assign ev_alloc_valid_o = s3_ev_alloc_o && (dz_state_dirty(s3_dec_q.ev_state) || evict_notify_i);
+  assign ev_alloc_valid_o = s3_ev_take && (dz_state_dirty(s3_dec_q.ev_state) || evict_notify_i);
   assign ev_alloc_line_o = {s3_dec_q.tag_value, s3_set_o};
   assign ev_alloc_state_o = s3_dec_q.ev_state;
   assign ev_alloc_op_o = s3_dec_q.ev_keep ? DZ_EVICT_WRITE_CLEAN : dz_state_dirty(
@@ -390,9 +401,9 @@ module dz_pipe_main_commit #(
   // A flush that wrote a line back tells the engine which entry to wait for. A clean line
   // dropped with Evict notifications off has no entry to wait for.
   always_comb begin
-    if ((s3_op_i.op == DZ_MP_FLUSH) && s3_ev_alloc_o) begin
+    if ((s3_op_i.op == DZ_MP_FLUSH) && s3_ev_take) begin
       mt_rsp_kind_o = DZ_SR_EVICT;
-    end else if ((s3_kind == DZ_SR_EVICT) && s3_ev_alloc_o && !ev_alloc_valid_o) begin
+    end else if ((s3_kind == DZ_SR_EVICT) && s3_ev_take && !ev_alloc_valid_o) begin
       mt_rsp_kind_o = DZ_SR_DONE;
     end else begin
       mt_rsp_kind_o = s3_kind;

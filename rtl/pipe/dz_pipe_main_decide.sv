@@ -47,6 +47,7 @@ module dz_pipe_main_decide #(
     input logic s3_mshr_alloc_i,
     input logic s3_mshr_release_i,
     input logic s3_ev_alloc_i,
+    input logic s3_alloc_doubt_i,
     // Lines waiting to turn clean after their WriteClean
     input logic [EvictEntries-1:0] clean_pend_i,
     input logic [EvictEntries-1:0][LineAddr-1:0] clean_line_i,
@@ -329,7 +330,7 @@ module dz_pipe_main_decide #(
       end
     end else if (!s2_mshr_free) begin
       dec.rsp_kind = DZ_SR_RETRY;
-      dec.wait_any = 1'b1;
+      dec.wait_any = !s3_alloc_doubt_i;
     end else if (want_unique && s2_shared) begin
       // Upgrade in place, no victim. A CBO_ZERO needs no data, so it asks for MakeUnique.
       dec.mshr_cmd = 1'b1;
@@ -346,7 +347,7 @@ module dz_pipe_main_decide #(
     end else if (!s2_victim_any || ((s2_victim_state != DZ_STATE_I) && !s2_ev_free)) begin
       // The end of a CMO wakes no waiter for a way, so a set held by one retries at once
       dec.rsp_kind = DZ_SR_RETRY;
-      dec.wait_way = s2_victim_any || !(|s2_cmo_way);
+      dec.wait_way = s2_victim_any ? !s3_alloc_doubt_i : !(|s2_cmo_way);
     end else begin
       dec.mshr_cmd = 1'b1;
       dec.mshr_op = DZ_MSHR_CMD_ALLOC;
@@ -441,6 +442,7 @@ module dz_pipe_main_decide #(
       end
       if ((state != DZ_STATE_I) && !dz_state_poisoned(state) && (state != DZ_STATE_PT)) begin
         dec.scrub      = 1'b1;
+        dec.tag_wr     = 1'b1;
         dec.data_rd    = 1'b1;
         dec.data_banks = '1;
         dec.resv_clear = resv_valid_i && ({tag, s2_set} == resv_line_i);
@@ -807,6 +809,9 @@ module dz_pipe_main_decide #(
       s2_dec.repair     = 1'b1;
       s2_dec.repair_way = s2_ce_way;
     end
+
+    // A cancelled operation writes the tag of the way it read as it was
+    s2_dec.tag_old = s2_states[s2_dec.data_way];
   end
 
   // Main-pipe data reads are issued in stage 2 once the way is known

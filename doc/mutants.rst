@@ -93,6 +93,11 @@ Measured with ``make mutants``:
      - control, ``|`` to ``&``
      - ``tag_array_b0``
      - killed, hit against the reference
+   * - 6
+     - ``pipe/dz_pipe_main_decide.sv``
+     - control, swap constant
+     - ``pipe_main``
+     - killed, no MSHR command for a store that meets a pending ReadShared
    * - 7
      - ``mshr/dz_mshr_file.sv``
      - control, swap constant
@@ -169,7 +174,7 @@ Measured with ``make mutants``:
      - ``inner_dir_b1``
      - killed, L1 states against the directory reference
 
-All 19 rows in CI at that run were killed, with no waiver. Row 10 joined CI afterwards, killed in its own run (see below).
+All 19 rows in CI at that run were killed, with no waiver. Rows 10 and 6 joined CI afterwards, each killed in its own run (see below).
 
 Survivors
 =========
@@ -184,12 +189,12 @@ Rows not yet in CI
 
 Row 10, in the ``pipe`` replay queue, survived ``tb_pipe_replay``, which does not check the error flag of a load woken by a failed fill. The top-level test ``feat_replay_err`` makes several loads wait on one fill that fails and checks that each gets ``DZ_ERR_BUS``. Run by hand with ``--ids 10``, it killed the row (14 errors), so row 10 is in CI with that test.
 
-Rows 6, 15, 20 and 27 are in ``dz_pipe_main_decide`` and ``dz_amo_unit``, which no unit test instantiates. They were first run by hand with ``--ids`` against ``feat_flush``, where rows 6 and 15 survived and the runs of rows 20 and 27 did not finish. Each was then applied by hand, the way ``scripts/run_mutants.py`` applies it (a copy of ``rtl/`` with the one line changed, the old text found at its nearest exact match), to a build-2 testbench, and the build-2 tests of ``tests.list`` were run on it (on the RTL of main before the main-pipe lookup was split out of ``dz_pipe_main_decide``), with the directed and feature tests selected by plusarg where they pass at build 2 unchanged:
+Rows 6, 15, 20 and 27 are in ``dz_pipe_main_decide`` and ``dz_amo_unit``, which no unit test instantiated when they were drawn. They were first run by hand with ``--ids`` against ``feat_flush``, where rows 6 and 15 survived and the runs of rows 20 and 27 did not finish. Each was then applied by hand, the way ``scripts/run_mutants.py`` applies it (a copy of ``rtl/`` with the one line changed, the old text found at its nearest exact match), to a build-2 testbench, and the build-2 tests of ``tests.list`` were run on it (on the RTL of main before the main-pipe lookup was split out of ``dz_pipe_main_decide``), with the directed and feature tests selected by plusarg where they pass at build 2 unchanged:
 
 - Row 20 is killed by ``top_b2_rand_c2``, which stops on the tag array's assertion against a write with an empty way mask. It is in CI with that test.
 - Row 15 is killed by ``top_b2_rand_atomics_c2``, which stops on the testbench's cycle watchdog (no progress for 20,000 cycles). It is in CI with that test.
 - Row 27 survived the build-2 tests. At build 0 it is killed by ``top_long_cbo`` (run with ``scripts/run_mutants.py --ids 27`` on a copy of the table naming that test), which stops on the tag array's assertion against a write with an empty way mask when a snoop meets a WriteClean entry of a line in a way other than 0. It is in CI with that test.
-- Row 6 survived the same build-2 tests and the random ``phantom``, ``busy`` and ``stores`` mixes. The row stays out of CI. The line sends the merge command of a store that meets a pending MSHR of its line (set the upgrade flag of a ReadShared, or merge into a ReadUnique). Read in the RTL, without it the store still waits on that MSHR, is woken by its fill and then finds the line Shared or Unique and proceeds, issuing the same ACE transaction a few cycles later. No test at the ports can tell the two apart except by timing, and the specification states no such timing, so the row is a candidate for an equivalence waiver, which needs an ``eqy`` or ``mcy`` proof that was not made.
+- Row 6 survived the same build-2 tests and the random ``phantom``, ``busy`` and ``stores`` mixes. The line sends the merge command of a store that meets a pending MSHR of its line (set the upgrade flag of a ReadShared, or merge into a ReadUnique). Without it the store still waits on that MSHR, is woken by its fill, finds the line Shared or Unique and proceeds, issuing the same ACE transaction a few cycles later, so the ports tell the two apart only by timing, which the specification leaves free. The row is not equivalent inside the cache, because the MSHR file gets a different command, so we test it there. The unit test ``pipe_main`` (``dv/unit/pipe/tb_pipe_main.sv``) runs the main pipe with behavioral tag, data and MSHR lookups and sends a store drain to a line pending as ReadShared and as ReadUnique. It kills the row (``--ids 6``, no MSHR command at the first case), and row 6 is in CI with that test.
 
 Row 17, in the flush walk of ``dz_maint_engine``, is in CI with ``maint_flush_b0``, whose unit test checks that a flush visits every set and way once, in order, and ends only after its writebacks. Rows 11 and 19, in ``dz_pipe_l2_main_decide``, wait for tests at the L2 top level. Each top-level row costs one testbench build in ``make mutants``.
 

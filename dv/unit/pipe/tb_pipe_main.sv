@@ -1,0 +1,690 @@
+// Main pipe with behavioral arrays: store merges into pending misses and the stage-3 data check.
+module tb_pipe_main;
+
+  import dz_pkg::*;
+  import dz_pipe_pkg::*;
+  import dz_mshr_pkg::*;
+  import dz_evict_pkg::*;
+
+  localparam dz_cfg_t Cfg = DzL1Default;
+  localparam int unsigned Ways = Cfg.ways;
+  localparam int unsigned Sets = Cfg.sets;
+  localparam int unsigned WayBits = dz_way_bits(Cfg);
+  localparam int unsigned TreeBits = (1 << WayBits) - 1;
+  localparam int unsigned SetBits = dz_index_bits(Cfg);
+  localparam int unsigned TagBits = dz_tag_bits(Cfg);
+  localparam int unsigned TagSyndromeBits = dz_tag_word_bits(Cfg) - dz_tag_entry_bits(Cfg);
+  localparam int unsigned PaBits = Cfg.pa_bits;
+  localparam int unsigned LineAddr = dz_line_addr_bits(Cfg);
+  localparam int unsigned LineBits = dz_line_bits(Cfg);
+  localparam int unsigned LineBytes = Cfg.line_bytes;
+  localparam int unsigned LineWords = LineBits / 64;
+  localparam int unsigned WordBits = Cfg.core_data_bits;
+  localparam int unsigned WordBytes = WordBits / 8;
+  localparam int unsigned EccWords = WordBits / 64;
+  localparam int unsigned Banks = dz_banks(Cfg);
+  localparam int unsigned BankBits = dz_bank_bits(Cfg);
+  localparam int unsigned Mshrs = Cfg.mshrs;
+  localparam int unsigned MshrBits = dz_mshr_bits(Cfg);
+  localparam int unsigned EvictBits = dz_log2(Cfg.evict_entries);
+  localparam int unsigned EvictCount = $clog2(Cfg.evict_entries + 1);
+  localparam int unsigned SlotBits = dz_log2(Cfg.snoop_entries);
+  localparam int unsigned RqBits = dz_log2(Cfg.replay_entries);
+  localparam int unsigned SmbBits = dz_log2(Cfg.smb_entries);
+  localparam int unsigned WaitBits = dz_log2((Cfg.mshrs > Cfg.evict_entries) ?
+                                             Cfg.mshrs : Cfg.evict_entries);
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int   errors = 0;
+  int   cycle = 0;
+
+  always #5 clk = !clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+  end
+
+  // DUT SIGNALS
+  logic                                     rq_valid;
+  logic                                     rq_ready;
+  logic [RqBits-1:0]                        rq_idx;
+  logic [LineAddr-1:0]                      rq_line;
+  logic                                     rq_upd_valid;
+  logic [RqBits-1:0]                        rq_upd_idx;
+  logic [2:0]                               rq_upd_cond;
+  logic [WaitBits-1:0]                      rq_upd_wait_idx;
+  logic                                     rq_upd_main;
+  logic                                     drain_valid;
+  logic                                     drain_ready;
+  logic [SmbBits-1:0]                       drain_idx;
+  logic [LineAddr-1:0]                      drain_line;
+  logic [LineAddr-1:0]                      smb_lk_line;
+  logic [LineAddr-1:0]                      rq_lk_line;
+  logic [SmbBits-1:0]                       smb_rd_idx;
+  logic [LineBits-1:0]                      smb_rd_data;
+  logic [LineBytes-1:0]                     smb_rd_mask;
+  logic                                     smb_upd_valid;
+  logic [SmbBits-1:0]                       smb_upd_idx;
+  dz_sr_kind_e                              smb_upd_kind;
+  logic [MshrBits-1:0]                      smb_upd_mshr;
+  logic                                     scrub_valid;
+  logic                                     scrub_ready;
+  logic [SetBits-1:0]                       scrub_set;
+  logic [WayBits-1:0]                       scrub_way;
+  logic                                     tag_rd_en;
+  logic [SetBits-1:0]                       tag_rd_set;
+  logic [Ways-1:0][TagBits-1:0]             tag_rd_tag;
+  dz_state_e [Ways-1:0]                     tag_rd_state;
+  logic                                     alt_rd_en;
+  logic [SetBits-1:0]                       alt_rd_set;
+  logic                                     tag_wr_en;
+  logic [SetBits-1:0]                       tag_wr_set;
+  logic [Ways-1:0]                          tag_wr_way_mask;
+  logic [TagBits-1:0]                       tag_wr_tag;
+  dz_state_e                                tag_wr_state;
+  logic                                     plru_rd_en;
+  logic [SetBits-1:0]                       plru_rd_set;
+  logic [TreeBits-1:0]                      plru_rd_bits;
+  logic                                     plru_wr_en;
+  logic [SetBits-1:0]                       plru_wr_set;
+  logic [TreeBits-1:0]                      plru_wr_bits;
+  logic                                     data_rd_en;
+  logic [SetBits-1:0]                       data_rd_set;
+  logic [WayBits-1:0]                       data_rd_way;
+  logic [Banks-1:0]                         data_rd_bank_mask;
+  logic [Banks-1:0][WordBits-1:0]           data_rd_data;
+  logic [Banks-1:0][EccWords-1:0]           data_rd_poison;
+  logic [Banks-1:0][EccWords-1:0][7:0]      data_rd_syndrome;
+  logic                                     ecc_correct;
+  logic                                     data_wr_valid;
+  logic [SetBits-1:0]                       data_wr_set;
+  logic [WayBits-1:0]                       data_wr_way;
+  logic [Banks-1:0]                         data_wr_bank_mask;
+  logic [LineAddr-1:0]                      mshr_lk_line;
+  logic                                     mshr_lk_hit;
+  logic [MshrBits-1:0]                      mshr_lk_idx;
+  dz_mshr_op_e [Mshrs-1:0]                  mshr_ent_op;
+  logic                                     mshr_free_valid;
+  logic [MshrBits-1:0]                      mshr_free_idx;
+  logic [$clog2(Mshrs+1)-1:0]               mshr_free_count;
+  logic                                     mshr_cmd_valid;
+  dz_mshr_cmd_e                             mshr_cmd_op;
+  logic [MshrBits-1:0]                      mshr_cmd_idx;
+  logic [LineAddr-1:0]                      mshr_cmd_line;
+  logic [WayBits-1:0]                       mshr_cmd_way;
+  dz_mshr_op_e                              mshr_cmd_req_op;
+  logic                                     ev_alloc_valid;
+  logic                                     repair_valid;
+  logic [SetBits-1:0]                       repair_set;
+  logic [WayBits-1:0]                       repair_way;
+  logic [1:0]                               err_valid;
+  logic [1:0][2:0]                          err_class;
+
+  dz_pipe_main #(
+      .Cfg(Cfg)
+  ) u_dut (
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .inst_valid_i       (1'b0),
+      .inst_ready_o       (),
+      .inst_idx_i         ('0),
+      .inst_line_i        ('0),
+      .inst_way_i         ('0),
+      .inst_state_i       (DZ_STATE_I),
+      .inst_err_i         (1'b0),
+      .wake_any_o         (),
+      .snp_valid_i        (1'b0),
+      .snp_ready_o        (),
+      .snp_slot_i         ('0),
+      .snp_line_i         ('0),
+      .snp_type_i         ('0),
+      .snp_rsp_valid_o    (),
+      .snp_rsp_slot_o     (),
+      .snp_rsp_retry_o    (),
+      .snp_rsp_cr_o       (),
+      .snp_rsp_data_o     (),
+      .pipe_snoop_valid_o (),
+      .pipe_snoop_line_o  (),
+      .rq_valid_i         (rq_valid),
+      .rq_ready_o         (rq_ready),
+      .rq_idx_i           (rq_idx),
+      .rq_line_i          (rq_line),
+      .rq_upd_valid_o     (rq_upd_valid),
+      .rq_upd_idx_o       (rq_upd_idx),
+      .rq_upd_cond_o      (rq_upd_cond),
+      .rq_upd_wait_idx_o  (rq_upd_wait_idx),
+      .rq_upd_main_o      (rq_upd_main),
+      .drain_valid_i      (drain_valid),
+      .drain_ready_o      (drain_ready),
+      .drain_idx_i        (drain_idx),
+      .drain_line_i       (drain_line),
+      .smb_lk_line_o      (smb_lk_line),
+      .rq_lk_line_o       (rq_lk_line),
+      .rq_lk_hit_i        (1'b0),
+      .smb_lk_hit_i       (1'b0),
+      .smb_rd_idx_o       (smb_rd_idx),
+      .smb_rd_data_i      (smb_rd_data),
+      .smb_rd_mask_i      (smb_rd_mask),
+      .smb_upd_valid_o    (smb_upd_valid),
+      .smb_upd_idx_o      (smb_upd_idx),
+      .smb_upd_kind_o     (smb_upd_kind),
+      .smb_upd_mshr_o     (smb_upd_mshr),
+      .at_valid_i         (1'b0),
+      .at_ready_o         (),
+      .at_write_i         (1'b0),
+      .at_kind_i          (DZ_AT_AMO),
+      .at_line_i          ('0),
+      .at_bank_i          ('0),
+      .at_data_i          ('0),
+      .at_mask_i          ('0),
+      .at_rsp_valid_o     (),
+      .at_rsp_kind_o      (),
+      .at_rsp_mshr_o      (),
+      .at_rsp_fail_o      (),
+      .at_rsp_data_o      (),
+      .at_rsp_poison_o    (),
+      .resv_valid_i       (1'b0),
+      .resv_line_i        ('0),
+      .resv_clear_o       (),
+      .lock_valid_i       (1'b0),
+      .lock_line_i        ('0),
+      .ev_keep_i          ('0),
+      .ev_line_i          ('0),
+      .window_valid_i     (1'b0),
+      .window_line_i      ('0),
+      .window_held_o      (),
+      .mt_valid_i         (1'b0),
+      .mt_ready_o         (),
+      .mt_op_i            (DZ_MP_CBO),
+      .mt_line_i          ('0),
+      .mt_way_i           ('0),
+      .mt_invalidate_i    (1'b0),
+      .mt_cbo_i           (DZ_ST_STORE),
+      .mt_rsp_valid_o     (),
+      .mt_rsp_bcast_o     (),
+      .mt_rsp_kind_o      (),
+      .mt_rsp_wait_o      (),
+      .init_active_i      (1'b0),
+      .pf_valid_i         (1'b0),
+      .pf_ready_o         (),
+      .pf_line_i          ('0),
+      .touch_valid_i      (1'b0),
+      .touch_set_i        ('0),
+      .touch_way_i        ('0),
+      .tag_rd_en_o        (tag_rd_en),
+      .tag_rd_set_o       (tag_rd_set),
+      .tag_rd_tag_i       (tag_rd_tag),
+      .tag_rd_state_i     (tag_rd_state),
+      .tag_rd_ue_i        ('0),
+      .tag_rd_ce_i        ('0),
+      .tag_rd_syndrome_i  ('0),
+      .alt_rd_en_o        (alt_rd_en),
+      .alt_rd_set_o       (alt_rd_set),
+      .alt_rd_tag_i       (tag_rd_tag),
+      .alt_rd_state_i     (tag_rd_state),
+      .alt_rd_ce_i        ('0),
+      .alt_rd_ue_i        ('0),
+      .alt_rd_syndrome_i  ('0),
+      .tag_wr_en_o        (tag_wr_en),
+      .tag_wr_set_o       (tag_wr_set),
+      .tag_wr_way_mask_o  (tag_wr_way_mask),
+      .tag_wr_tag_o       (tag_wr_tag),
+      .tag_wr_state_o     (tag_wr_state),
+      .plru_rd_en_o       (plru_rd_en),
+      .plru_rd_set_o      (plru_rd_set),
+      .plru_rd_bits_i     (plru_rd_bits),
+      .plru_wr_en_o       (plru_wr_en),
+      .plru_wr_set_o      (plru_wr_set),
+      .plru_wr_bits_o     (plru_wr_bits),
+      .data_rd_en_o       (data_rd_en),
+      .data_rd_set_o      (data_rd_set),
+      .data_rd_way_o      (data_rd_way),
+      .data_rd_bank_mask_o(data_rd_bank_mask),
+      .data_rd_claim_o    (),
+      .data_rd_data_i     (data_rd_data),
+      .data_rd_poison_i   (data_rd_poison),
+      .data_rd_syndrome_i (data_rd_syndrome),
+      .ecc_correct_i      (ecc_correct),
+      .data_wr_valid_o    (data_wr_valid),
+      .data_wr_set_o      (data_wr_set),
+      .data_wr_way_o      (data_wr_way),
+      .data_wr_bank_mask_o(data_wr_bank_mask),
+      .data_wr_data_o     (),
+      .data_wr_poison_o   (),
+      .data_wr_space_i    (1'b1),
+      .mshr_lk_line_o     (mshr_lk_line),
+      .mshr_lk_hit_i      (mshr_lk_hit),
+      .mshr_lk_idx_i      (mshr_lk_idx),
+      .mshr_rsv_set_o     (),
+      .mshr_rsv_way_mask_i('0),
+      .mshr_ent_op_i      (mshr_ent_op),
+      .mshr_ent_phase_i   ('0),
+      .mshr_ent_upgrade_i ('0),
+      .mshr_ent_lost_i    ('0),
+      .mshr_free_valid_i  (mshr_free_valid),
+      .mshr_free_idx_i    (mshr_free_idx),
+      .mshr_free_count_i  (mshr_free_count),
+      .mshr_cmd_valid_o   (mshr_cmd_valid),
+      .mshr_cmd_op_o      (mshr_cmd_op),
+      .mshr_cmd_idx_o     (mshr_cmd_idx),
+      .mshr_cmd_line_o    (mshr_cmd_line),
+      .mshr_cmd_way_o     (mshr_cmd_way),
+      .mshr_cmd_req_op_o  (mshr_cmd_req_op),
+      .mshr_cmd_store_o   (),
+      .mshr_cmd_prefetch_o(),
+      .mshr_done_valid_o  (),
+      .mshr_done_idx_o    (),
+      .mshr_done_err_o    (),
+      .mshr_done_line_o   (),
+      .ev_lk_line_o       (),
+      .ev_lk_hit_i        (1'b0),
+      .ev_lk_idx_i        ('0),
+      .ev_lk_state_i      (DZ_STATE_I),
+      .ev_lk_committed_i  (1'b0),
+      .ev_free_count_i    (EvictCount'(Cfg.evict_entries)),
+      .ev_alloc_valid_o   (ev_alloc_valid),
+      .ev_alloc_line_o    (),
+      .ev_alloc_state_o   (),
+      .ev_alloc_op_o      (),
+      .ev_alloc_data_o    (),
+      .ev_alloc_poison_o  (),
+      .ev_alloc_keep_o    (),
+      .ev_snp_valid_o     (),
+      .ev_snp_idx_o       (),
+      .ev_snp_cmd_o       (),
+      .ev_snp_data_i      ('0),
+      .ev_alloc_idx_i     ('0),
+      .evict_notify_i     (1'b1),
+      .cmo_busy_i         (1'b0),
+      .cmo_line_i         ('0),
+      .ev_clean_valid_i   (1'b0),
+      .ev_clean_idx_i     ('0),
+      .ev_clean_line_i    ('0),
+      .rack_push_o        (),
+      .rack_line_o        (),
+      .rack_pend_line_o   (),
+      .rack_pend_hit_i    (1'b0),
+      .scrub_valid_i      (scrub_valid),
+      .scrub_ready_o      (scrub_ready),
+      .scrub_set_i        (scrub_set),
+      .scrub_way_i        (scrub_way),
+      .scrub_demand_i     (1'b1),
+      .scrub_source_i     (3'(DZ_ES_SCRUB)),
+      .repair_valid_o     (repair_valid),
+      .repair_set_o       (repair_set),
+      .repair_way_o       (repair_way),
+      .repair_source_o    (),
+      .err_valid_o        (err_valid),
+      .err_class_o        (err_class),
+      .err_source_o       (),
+      .err_addr_o         (),
+      .err_syndrome_o     (),
+      .busy_o             ()
+  );
+
+  // BEHAVIORAL ARRAYS
+  // Registered reads as the RAM wrappers give them. The data model marks a whole way of a set
+  // correctable or uncorrectable, as the data array reports a decoded word.
+  logic      [TagBits-1:0] tag_mem   [Sets][Ways];
+  dz_state_e               state_mem [Sets][Ways];
+  logic      [        1:0] error_mem [Sets][Ways];  // 1 correctable, 2 uncorrectable
+  logic      [SetBits-1:0] tag_set_q;
+  logic      [SetBits-1:0] data_set_q;
+  logic      [WayBits-1:0] data_way_q;
+
+  localparam logic [1:0] ErrNone = 2'd0;
+  localparam logic [1:0] ErrSingle = 2'd1;
+  localparam logic [1:0] ErrDouble = 2'd2;
+
+  always_ff @(posedge clk) begin
+    if (tag_rd_en) begin
+      tag_set_q <= tag_rd_set;
+    end
+    if (data_rd_en) begin
+      data_set_q <= data_rd_set;
+      data_way_q <= data_rd_way;
+    end
+  end
+
+  // Writes land after the read of the same edge, as in a read-first RAM
+  always @(posedge clk) begin
+    if (tag_wr_en) begin
+      for (int way = 0; way < Ways; way++) begin
+        if (tag_wr_way_mask[way]) begin
+          tag_mem[tag_wr_set][way]   <= tag_wr_tag;
+          state_mem[tag_wr_set][way] <= tag_wr_state;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int way = 0; way < Ways; way++) begin
+      tag_rd_tag[way]   = tag_mem[tag_set_q][way];
+      tag_rd_state[way] = state_mem[tag_set_q][way];
+    end
+    for (int bank = 0; bank < Banks; bank++) begin
+      data_rd_data[bank] = {(WordBits / 32) {32'h600d0000 | 32'(bank)}};
+      for (int word = 0; word < EccWords; word++) begin
+        data_rd_poison[bank][word]   = (error_mem[data_set_q][data_way_q] == ErrDouble);
+        data_rd_syndrome[bank][word] = (error_mem[data_set_q][data_way_q] != ErrNone) ? 8'h5a : 8'h00;
+      end
+    end
+  end
+
+  assign plru_rd_bits = '0;
+
+  // The MSHR file is looked up by line address in stage 1
+  logic                pend_valid;
+  logic [LineAddr-1:0] pend_line;
+  logic [MshrBits-1:0] pend_idx;
+
+  assign mshr_lk_hit = pend_valid && (mshr_lk_line == pend_line);
+  assign mshr_lk_idx = pend_idx;
+
+  // STAGE-3 RECORD
+  // Everything the pipe did in the cycle of a result is kept with that result
+  typedef struct {
+    int           when;
+    logic         mshr_cmd;
+    dz_mshr_cmd_e mshr_op;
+    logic [MshrBits-1:0] mshr_idx;
+    dz_mshr_op_e  mshr_req;
+    logic         ev_alloc;
+    logic         tag_wr;
+    logic [Ways-1:0] tag_mask;
+    logic [TagBits-1:0] tag_value;
+    dz_state_e    tag_state;
+    logic         data_wr;
+    logic         repair;
+    logic [SetBits-1:0] repair_set;
+    logic [WayBits-1:0] repair_way;
+    logic [1:0]   err_valid;
+    logic [2:0]   err_class;
+  } effects_t;
+
+  effects_t now;
+
+  always_comb begin
+    now.when      = cycle;
+    now.mshr_cmd  = mshr_cmd_valid;
+    now.mshr_op   = mshr_cmd_op;
+    now.mshr_idx  = mshr_cmd_idx;
+    now.mshr_req  = mshr_cmd_req_op;
+    now.ev_alloc  = ev_alloc_valid;
+    now.tag_wr    = tag_wr_en;
+    now.tag_mask  = tag_wr_way_mask;
+    now.tag_value = tag_wr_tag;
+    now.tag_state = tag_wr_state;
+    now.data_wr   = data_wr_valid;
+    now.repair    = repair_valid;
+    now.repair_set = repair_set;
+    now.repair_way = repair_way;
+    now.err_valid = err_valid;
+    now.err_class = err_class[1];
+  end
+
+  effects_t            rq_fx;
+  logic                rq_seen;
+  logic [2:0]          rq_cond;
+  logic                rq_main;
+  effects_t            smb_fx;
+  logic                smb_seen;
+  dz_sr_kind_e         smb_kind;
+  logic [MshrBits-1:0] smb_mshr;
+
+  always @(posedge clk) begin
+    if (rq_upd_valid) begin
+      rq_seen <= 1'b1;
+      rq_fx   <= now;
+      rq_cond <= rq_upd_cond;
+      rq_main <= rq_upd_main;
+    end
+    if (smb_upd_valid) begin
+      smb_seen <= 1'b1;
+      smb_fx   <= now;
+      smb_kind <= smb_upd_kind;
+      smb_mshr <= smb_upd_mshr;
+    end
+  end
+
+  // DRIVERS
+  task automatic idle(int cycles);
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  task automatic check(logic condition, string what);
+    if (!condition) begin
+      $display("FAIL cycle %0d: %s", cycle, what);
+      errors++;
+    end
+  endtask
+
+  task automatic send_drain(logic [SmbBits-1:0] idx, logic [LineAddr-1:0] line,
+                            logic [LineBytes-1:0] mask);
+    drain_valid <= 1'b1;
+    drain_idx   <= idx;
+    drain_line  <= line;
+    smb_rd_mask <= mask;
+    do @(negedge clk); while (!drain_ready);
+    @(posedge clk);
+    drain_valid <= 1'b0;
+  endtask
+
+  task automatic send_replay(logic [RqBits-1:0] idx, logic [LineAddr-1:0] line);
+    rq_valid <= 1'b1;
+    rq_idx   <= idx;
+    rq_line  <= line;
+    do @(negedge clk); while (!rq_ready);
+    @(posedge clk);
+    rq_valid <= 1'b0;
+  endtask
+
+  task automatic wait_smb();
+    int budget;
+    budget = 20;
+    while (!smb_seen && budget > 0) begin
+      @(posedge clk);
+      budget--;
+    end
+    check(smb_seen, "no store-merge buffer result");
+  endtask
+
+  task automatic wait_rq();
+    int budget;
+    budget = 20;
+    while (!rq_seen && budget > 0) begin
+      @(posedge clk);
+      budget--;
+    end
+    check(rq_seen, "no replay queue result");
+  endtask
+
+  function automatic logic [LineAddr-1:0] line_of(int tag, int set);
+    return {TagBits'(tag), SetBits'(set)};
+  endfunction
+
+  // Fill every way of a set with a valid line of one state
+  task automatic fill_set(int set, dz_state_e state, logic [1:0] error);
+    for (int way = 0; way < Ways; way++) begin
+      tag_mem[set][way]   = TagBits'(16'h100 + way);
+      state_mem[set][way] = state;
+      error_mem[set][way] = error;
+    end
+  endtask
+
+  // CASES
+  // A store that finds its line pending in an MSHR merges into it: a pending ReadShared learns
+  // that the line must end Unique, and a pending ReadUnique takes the store.
+  task automatic case_store_merge(dz_mshr_op_e pending, dz_mshr_cmd_e expected);
+    logic [LineAddr-1:0] line;
+    line = line_of(16'h2a, 12);
+    pend_valid = 1'b1;
+    pend_line = line;
+    pend_idx = MshrBits'(7);
+    mshr_ent_op[7] = pending;
+    smb_seen = 1'b0;
+    send_drain(SmbBits'(3), line, LineBytes'(8'hff));
+    wait_smb();
+    check(smb_kind == DZ_SR_MSHR, $sformatf("store merge: result %s, expected MSHR", smb_kind.name()));
+    check(smb_mshr == MshrBits'(7), "store merge: waits on the wrong MSHR");
+    check(smb_fx.mshr_cmd, "store merge: no MSHR command");
+    check(smb_fx.mshr_op == expected,
+          $sformatf("store merge: command %s, expected %s", smb_fx.mshr_op.name(), expected.name()));
+    check(smb_fx.mshr_idx == MshrBits'(7), "store merge: command to the wrong MSHR");
+    check(!smb_fx.tag_wr && !smb_fx.data_wr && !smb_fx.ev_alloc, "store merge: array or victim change");
+    pend_valid = 1'b0;
+    idle(4);
+  endtask
+
+  // A store miss whose dirty victim reads with an error allocates nothing and retries. Its tag
+  // write still happens, with the victim's own state, and a repair of the victim is posted.
+  task automatic case_victim_error(logic [1:0] error);
+    logic [LineAddr-1:0] line;
+    fill_set(5, DZ_STATE_UD, error);
+    line = line_of(16'h77, 5);
+    smb_seen = 1'b0;
+    send_drain(SmbBits'(1), line, LineBytes'(8'h0f));
+    wait_smb();
+    check(smb_kind == DZ_SR_RETRY, $sformatf("victim error: result %s, expected RETRY", smb_kind.name()));
+    check(!smb_fx.mshr_cmd, "victim error: MSHR command sent");
+    check(!smb_fx.ev_alloc, "victim error: eviction entry allocated");
+    check(!smb_fx.data_wr, "victim error: data written");
+    check(smb_fx.tag_wr && $onehot(smb_fx.tag_mask), "victim error: no single-way tag write");
+    check(smb_fx.tag_state == DZ_STATE_UD,
+          $sformatf("victim error: tag written %s, expected the old UD", smb_fx.tag_state.name()));
+    check(smb_fx.repair && (smb_fx.repair_set == SetBits'(5)) &&
+          (Ways'(1) << smb_fx.repair_way == smb_fx.tag_mask), "victim error: no repair of the victim");
+    for (int way = 0; way < Ways; way++) begin
+      check(state_mem[5][way] == DZ_STATE_UD, "victim error: a way of the set changed state");
+    end
+    idle(4);
+  endtask
+
+  // A miss in stage 2 behind an allocation in stage 3 finds no MSHR. When the allocation could
+  // still be cancelled by its data check (a dirty victim), the miss retries at once, whether or not
+  // the check then cancels it. Behind an allocation that cannot be cancelled it waits for a free MSHR.
+  task automatic case_alloc_doubt(dz_state_e victim, logic [1:0] error);
+    fill_set(6, victim, error);
+    fill_set(9, DZ_STATE_I, ErrNone);
+    smb_seen = 1'b0;
+    rq_seen = 1'b0;
+    fork
+      send_drain(SmbBits'(2), line_of(16'h31, 6), LineBytes'(8'hf0));
+      begin
+        @(posedge clk);
+        send_replay(RqBits'(4), line_of(16'h32, 9));
+      end
+    join
+    wait_smb();
+    wait_rq();
+    check(rq_fx.when == smb_fx.when + 1, "allocation doubt: the two operations were not back to back");
+    check(!rq_fx.mshr_cmd, "allocation doubt: second miss allocated behind an allocation");
+    check(rq_main, "allocation doubt: replayed miss not sent back to the main pipe");
+    if (error != ErrNone) begin
+      check(smb_kind == DZ_SR_RETRY, "allocation doubt: first miss not cancelled");
+    end else begin
+      check(smb_kind == DZ_SR_MSHR && smb_fx.mshr_cmd && (smb_fx.mshr_op == DZ_MSHR_CMD_ALLOC) &&
+            smb_fx.ev_alloc, "allocation doubt: first miss did not allocate with its victim");
+    end
+    if (dz_state_dirty(victim)) begin
+      check(rq_cond == DZ_RQ_READY,
+            $sformatf("allocation doubt: condition %0d, expected a retry at once", rq_cond));
+    end else begin
+      check(rq_cond == DZ_RQ_ANY_MSHR,
+            $sformatf("allocation doubt: condition %0d, expected a wait for any MSHR", rq_cond));
+    end
+    idle(4);
+  endtask
+
+  // A scrub that reads its line writes the tag in every case: unchanged without an
+  // uncorrectable word, Invalid for a clean line and poisoned for a dirty one with one.
+  task automatic case_scrub(dz_state_e state, logic [1:0] error, dz_state_e expected);
+    tag_mem[20][2]   = TagBits'(16'h55);
+    state_mem[20][2] = state;
+    error_mem[20][2] = error;
+    scrub_valid <= 1'b1;
+    scrub_set   <= SetBits'(20);
+    scrub_way   <= WayBits'(2);
+    do @(negedge clk); while (!scrub_ready);
+    @(posedge clk);
+    scrub_valid <= 1'b0;
+    // Stage 3 is the third cycle after the one of the handshake
+    repeat (2) @(posedge clk);
+    #1;
+    check(tag_wr_en && (tag_wr_set == SetBits'(20)) && (tag_wr_way_mask == Ways'(4)),
+          $sformatf("scrub %s: no tag write of the way", state.name()));
+    check(tag_wr_state == expected,
+          $sformatf("scrub %s: tag written %s, expected %s", state.name(), tag_wr_state.name(),
+                    expected.name()));
+    check(tag_wr_tag == TagBits'(16'h55), "scrub: tag value changed");
+    check((err_valid[1] != 1'b0) == (error != ErrNone), "scrub: data error event wrong");
+    if (error == ErrDouble) begin
+      check(err_class[1] == DZ_EC_UE_DATA, "scrub: uncorrectable word not logged as UE_DATA");
+    end
+    check(data_wr_valid == (error == ErrSingle), "scrub: corrected line write wrong");
+    idle(4);
+  endtask
+
+  // SEQUENCE
+  initial begin
+    rq_valid        = 1'b0;
+    rq_idx          = '0;
+    rq_line         = '0;
+    drain_valid     = 1'b0;
+    drain_idx       = '0;
+    drain_line      = '0;
+    smb_rd_data     = '0;
+    smb_rd_mask     = '0;
+    scrub_valid     = 1'b0;
+    scrub_set       = '0;
+    scrub_way       = '0;
+    ecc_correct     = 1'b1;
+    pend_valid      = 1'b0;
+    pend_line       = '0;
+    pend_idx        = '0;
+    mshr_free_valid = 1'b1;
+    mshr_free_idx   = MshrBits'(3);
+    mshr_free_count = Mshrs;
+    smb_seen        = 1'b0;
+    rq_seen         = 1'b0;
+    for (int entry = 0; entry < Mshrs; entry++) begin
+      mshr_ent_op[entry] = DZ_MSHR_READ_SHARED;
+    end
+    for (int set = 0; set < Sets; set++) begin
+      fill_set(set, DZ_STATE_I, ErrNone);
+    end
+
+    idle(3);
+    rst_n = 1'b1;
+    idle(3);
+
+    case_store_merge(DZ_MSHR_READ_SHARED, DZ_MSHR_CMD_SET_UPGRADE);
+    case_store_merge(DZ_MSHR_READ_UNIQUE, DZ_MSHR_CMD_MERGE_STORE);
+    case_victim_error(ErrDouble);
+    case_victim_error(ErrSingle);
+    case_alloc_doubt(DZ_STATE_UD, ErrDouble);
+    case_alloc_doubt(DZ_STATE_UD, ErrNone);
+    case_alloc_doubt(DZ_STATE_UC, ErrNone);
+    case_scrub(DZ_STATE_UC, ErrNone, DZ_STATE_UC);
+    case_scrub(DZ_STATE_UC, ErrDouble, DZ_STATE_I);
+    case_scrub(DZ_STATE_UD, ErrDouble, DZ_STATE_PD);
+    case_scrub(DZ_STATE_SD, ErrDouble, DZ_STATE_PS);
+    case_scrub(DZ_STATE_UD, ErrSingle, DZ_STATE_UD);
+
+    if (errors == 0) begin
+      $display("PASS tb_pipe_main");
+    end else begin
+      $display("FAIL tb_pipe_main: %0d errors", errors);
+    end
+    $finish;
+  end
+
+  initial begin
+    #200000;
+    $display("FAIL tb_pipe_main: watchdog");
+    $finish;
+  end
+
+endmodule

@@ -481,24 +481,16 @@ module tb_pipe_main;
     rq_valid <= 1'b0;
   endtask
 
-  task automatic wait_smb();
+  // Wait for the results asked for, a bounded number of cycles
+  task automatic wait_results(logic want_smb, logic want_rq);
     int budget;
     budget = 20;
-    while (!smb_seen && budget > 0) begin
+    while (((want_smb && !smb_seen) || (want_rq && !rq_seen)) && budget > 0) begin
       @(posedge clk);
       budget--;
     end
-    check(smb_seen, "no store-merge buffer result");
-  endtask
-
-  task automatic wait_rq();
-    int budget;
-    budget = 20;
-    while (!rq_seen && budget > 0) begin
-      @(posedge clk);
-      budget--;
-    end
-    check(rq_seen, "no replay queue result");
+    check(!want_smb || smb_seen, "no store-merge buffer result");
+    check(!want_rq || rq_seen, "no replay queue result");
   endtask
 
   function automatic logic [LineAddr-1:0] line_of(int tag, int set);
@@ -526,7 +518,7 @@ module tb_pipe_main;
     mshr_ent_op[7] = pending;
     smb_seen = 1'b0;
     send_drain(SmbBits'(3), line, LineBytes'(8'hff));
-    wait_smb();
+    wait_results(1'b1, 1'b0);
     check(smb_kind == DZ_SR_MSHR, $sformatf("store merge: result %s, expected MSHR", smb_kind.name()));
     check(smb_mshr == MshrBits'(7), "store merge: waits on the wrong MSHR");
     check(smb_fx.mshr_cmd, "store merge: no MSHR command");
@@ -546,7 +538,7 @@ module tb_pipe_main;
     line = line_of(16'h77, 5);
     smb_seen = 1'b0;
     send_drain(SmbBits'(1), line, LineBytes'(8'h0f));
-    wait_smb();
+    wait_results(1'b1, 1'b0);
     check(smb_kind == DZ_SR_RETRY, $sformatf("victim error: result %s, expected RETRY", smb_kind.name()));
     check(!smb_fx.mshr_cmd, "victim error: MSHR command sent");
     check(!smb_fx.ev_alloc, "victim error: eviction entry allocated");
@@ -577,8 +569,7 @@ module tb_pipe_main;
         send_replay(RqBits'(4), line_of(16'h32, 9));
       end
     join
-    wait_smb();
-    wait_rq();
+    wait_results(1'b1, 1'b1);
     check(rq_fx.when == smb_fx.when + 1, "allocation doubt: the two operations were not back to back");
     check(!rq_fx.mshr_cmd, "allocation doubt: second miss allocated behind an allocation");
     check(rq_main, "allocation doubt: replayed miss not sent back to the main pipe");

@@ -341,7 +341,6 @@ module dz_pipe_main #(
   logic                                            s3_mshr_alloc;
   logic                                            s3_mshr_release;
   logic                                            s3_ev_alloc;
-  logic                                            s3_alloc_doubt;
 
   // STAGE 0: ARBITRATION
   dz_pipe_main_arb #(
@@ -438,7 +437,6 @@ module dz_pipe_main #(
       .s3_mshr_alloc_i    (s3_mshr_alloc),
       .s3_mshr_release_i  (s3_mshr_release),
       .s3_ev_alloc_i      (s3_ev_alloc),
-      .s3_alloc_doubt_i   (s3_alloc_doubt),
       .clean_pend_i       (clean_pend),
       .clean_line_i       (clean_line),
       .ev_clean_valid_i   (ev_clean_valid_i),
@@ -532,7 +530,6 @@ module dz_pipe_main #(
       .s3_mshr_alloc_o    (s3_mshr_alloc),
       .s3_mshr_release_o  (s3_mshr_release),
       .s3_ev_alloc_o      (s3_ev_alloc),
-      .s3_alloc_doubt_o   (s3_alloc_doubt),
       .tag_wr_en_o        (tag_wr_en_o),
       .tag_wr_set_o       (tag_wr_set_o),
       .tag_wr_way_mask_o  (tag_wr_way_mask_o),

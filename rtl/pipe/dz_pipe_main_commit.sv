@@ -54,7 +54,6 @@ module dz_pipe_main_commit #(
     output logic s3_mshr_alloc_o,  // counted before the data check
     output logic s3_mshr_release_o,
     output logic s3_ev_alloc_o,  // counted before the data check
-    output logic s3_alloc_doubt_o,  // either allocation may still be cancelled
     // Tag and PLRU writes
     output logic tag_wr_en_o,
     output logic [SetBits-1:0] tag_wr_set_o,
@@ -230,15 +229,24 @@ module dz_pipe_main_commit #(
   assign s3_plru_bits_o = s3_dec_q.plru_bits;
 
   // Stage 2 counts this cycle's allocations as taken even when the data check cancels them, so its
-  // victim read does not wait for the decode. A miss that finds no MSHR or eviction entry only
-  // because of such an allocation retries at once instead of sleeping on a wake-up.
+  // victim read does not wait for the decode. A miss that then found no MSHR waits for any free
+  // MSHR, and the replay queue wakes such a waiter while an MSHR is free. A miss that found no
+  // eviction entry would wait for an event that the cancel never sends, so it retries instead.
   logic s3_ev_take;
+  logic s3_ev_cancel_q;  // the operation ahead gave its eviction entry back
 
   assign s3_mshr_alloc_o = s3_valid_i && s3_dec_q.mshr_cmd && (s3_dec_q.mshr_op == DZ_MSHR_CMD_ALLOC);
   assign s3_mshr_release_o = s3_valid_i && s3_dec_q.mshr_cmd && (s3_dec_q.mshr_op == DZ_MSHR_CMD_FREE);
   assign s3_ev_alloc_o = s3_valid_i && s3_dec_q.ev_alloc;
-  assign s3_alloc_doubt_o = s3_dec_q.ue_cancel && (s3_mshr_alloc_o || s3_ev_alloc_o);
   assign s3_ev_take = s3_ev_alloc_o && !s3_cancel;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s3_ev_cancel_q <= 1'b0;
+    end else begin
+      s3_ev_cancel_q <= s3_ev_alloc_o && s3_cancel;
+    end
+  end
 
   // The MSHR file allocates its registered free index of this cycle, which can differ from the
   // one seen in stage 2 when another entry was freed in between
@@ -364,7 +372,7 @@ module dz_pipe_main_commit #(
       DZ_SR_EVICT: rq_upd_cond_o = DZ_RQ_EVICT;
       DZ_SR_RETRY: begin
         rq_upd_cond_o = s3_dec_q.wait_any ? DZ_RQ_ANY_MSHR :
-                        s3_dec_q.wait_way ? DZ_RQ_WAY : DZ_RQ_READY;
+                        (s3_dec_q.wait_way && !s3_ev_cancel_q) ? DZ_RQ_WAY : DZ_RQ_READY;
       end
       default: begin
         rq_upd_cond_o = DZ_RQ_READY;

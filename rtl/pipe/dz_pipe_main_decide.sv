@@ -47,7 +47,6 @@ module dz_pipe_main_decide #(
     input logic s3_mshr_alloc_i,
     input logic s3_mshr_release_i,
     input logic s3_ev_alloc_i,
-    input logic s3_alloc_doubt_i,
     // Lines waiting to turn clean after their WriteClean
     input logic [EvictEntries-1:0] clean_pend_i,
     input logic [EvictEntries-1:0][LineAddr-1:0] clean_line_i,
@@ -330,7 +329,7 @@ module dz_pipe_main_decide #(
       end
     end else if (!s2_mshr_free) begin
       dec.rsp_kind = DZ_SR_RETRY;
-      dec.wait_any = !s3_alloc_doubt_i;
+      dec.wait_any = 1'b1;
     end else if (want_unique && s2_shared) begin
       // Upgrade in place, no victim. A CBO_ZERO needs no data, so it asks for MakeUnique.
       dec.mshr_cmd = 1'b1;
@@ -347,7 +346,7 @@ module dz_pipe_main_decide #(
     end else if (!s2_victim_any || ((s2_victim_state != DZ_STATE_I) && !s2_ev_free)) begin
       // The end of a CMO wakes no waiter for a way, so a set held by one retries at once
       dec.rsp_kind = DZ_SR_RETRY;
-      dec.wait_way = s2_victim_any ? !s3_alloc_doubt_i : !(|s2_cmo_way);
+      dec.wait_way = s2_victim_any || !(|s2_cmo_way);
     end else begin
       dec.mshr_cmd = 1'b1;
       dec.mshr_op = DZ_MSHR_CMD_ALLOC;

@@ -120,6 +120,11 @@ module tb_pipe_main;
   logic [WayBits-1:0]                       repair_way;
   logic [1:0]                               err_valid;
   logic [1:0][2:0]                          err_class;
+  logic                                     mt_valid;
+  logic                                     mt_ready;
+  logic [LineAddr-1:0]                      mt_line;
+  logic [WayBits-1:0]                       mt_way;
+  logic [EvictCount-1:0]                    ev_free_count;
 
   dz_pipe_main #(
       .Cfg(Cfg)
@@ -194,12 +199,12 @@ module tb_pipe_main;
       .window_valid_i     (1'b0),
       .window_line_i      ('0),
       .window_held_o      (),
-      .mt_valid_i         (1'b0),
-      .mt_ready_o         (),
-      .mt_op_i            (DZ_MP_CBO),
-      .mt_line_i          ('0),
-      .mt_way_i           ('0),
-      .mt_invalidate_i    (1'b0),
+      .mt_valid_i         (mt_valid),
+      .mt_ready_o         (mt_ready),
+      .mt_op_i            (DZ_MP_FLUSH),
+      .mt_line_i          (mt_line),
+      .mt_way_i           (mt_way),
+      .mt_invalidate_i    (1'b1),
       .mt_cbo_i           (DZ_ST_STORE),
       .mt_rsp_valid_o     (),
       .mt_rsp_bcast_o     (),
@@ -282,7 +287,7 @@ module tb_pipe_main;
       .ev_lk_idx_i        ('0),
       .ev_lk_state_i      (DZ_STATE_I),
       .ev_lk_committed_i  (1'b0),
-      .ev_free_count_i    (EvictCount'(Cfg.evict_entries)),
+      .ev_free_count_i    (ev_free_count),
       .ev_alloc_valid_o   (ev_alloc_valid),
       .ev_alloc_line_o    (),
       .ev_alloc_state_o   (),
@@ -554,11 +559,10 @@ module tb_pipe_main;
     idle(4);
   endtask
 
-  // A miss in stage 2 behind an allocation in stage 3 finds no MSHR. When the allocation could
-  // still be cancelled by its data check (a dirty victim), the miss retries at once, whether or not
-  // the check then cancels it. Behind an allocation that cannot be cancelled it waits for a free MSHR.
-  task automatic case_alloc_doubt(dz_state_e victim, logic [1:0] error);
-    fill_set(6, victim, error);
+  // A miss in stage 2 behind an MSHR allocation in stage 3 finds no MSHR, whether or not the data
+  // check of the allocation's dirty victim then cancels it, and waits for a free MSHR.
+  task automatic case_mshr_behind(logic [1:0] error);
+    fill_set(6, DZ_STATE_UD, error);
     fill_set(9, DZ_STATE_I, ErrNone);
     smb_seen = 1'b0;
     rq_seen = 1'b0;
@@ -570,22 +574,52 @@ module tb_pipe_main;
       end
     join
     wait_results(1'b1, 1'b1);
-    check(rq_fx.when == smb_fx.when + 1, "allocation doubt: the two operations were not back to back");
-    check(!rq_fx.mshr_cmd, "allocation doubt: second miss allocated behind an allocation");
-    check(rq_main, "allocation doubt: replayed miss not sent back to the main pipe");
+    check(rq_fx.when == smb_fx.when + 1, "MSHR behind: the two operations were not back to back");
     if (error != ErrNone) begin
-      check(smb_kind == DZ_SR_RETRY, "allocation doubt: first miss not cancelled");
+      check(smb_kind == DZ_SR_RETRY && !smb_fx.mshr_cmd, "MSHR behind: first miss not cancelled");
     end else begin
       check(smb_kind == DZ_SR_MSHR && smb_fx.mshr_cmd && (smb_fx.mshr_op == DZ_MSHR_CMD_ALLOC) &&
-            smb_fx.ev_alloc, "allocation doubt: first miss did not allocate with its victim");
+            smb_fx.ev_alloc, "MSHR behind: first miss did not allocate with its victim");
     end
-    if (dz_state_dirty(victim)) begin
+    check(!rq_fx.mshr_cmd, "MSHR behind: second miss allocated behind an allocation");
+    check(rq_main, "MSHR behind: replayed miss not sent back to the main pipe");
+    check(rq_cond == DZ_RQ_ANY_MSHR,
+          $sformatf("MSHR behind: condition %0d, expected a wait for any MSHR", rq_cond));
+    idle(4);
+  endtask
+
+  // A miss in stage 2 behind a flush that takes the last eviction entry finds none. It waits for a
+  // way to be released when the flush goes ahead. When the flush's data check cancels it, no entry
+  // is taken and no event will wake the miss, so it retries at once.
+  task automatic case_evict_behind(logic [1:0] error);
+    fill_set(7, DZ_STATE_UD, error);
+    fill_set(10, DZ_STATE_UC, ErrNone);
+    ev_free_count = EvictCount'(1);
+    rq_seen = 1'b0;
+    fork
+      begin
+        mt_valid <= 1'b1;
+        mt_line  <= LineAddr'(7);
+        mt_way   <= WayBits'(1);
+        do @(negedge clk); while (!mt_ready);
+        @(posedge clk);
+        mt_valid <= 1'b0;
+      end
+      begin
+        @(posedge clk);
+        send_replay(RqBits'(5), line_of(16'h33, 10));
+      end
+    join
+    wait_results(1'b0, 1'b1);
+    check(!rq_fx.mshr_cmd && !rq_fx.ev_alloc, "eviction behind: second miss allocated");
+    if (error != ErrNone) begin
       check(rq_cond == DZ_RQ_READY,
-            $sformatf("allocation doubt: condition %0d, expected a retry at once", rq_cond));
+            $sformatf("eviction behind: condition %0d, expected a retry at once", rq_cond));
     end else begin
-      check(rq_cond == DZ_RQ_ANY_MSHR,
-            $sformatf("allocation doubt: condition %0d, expected a wait for any MSHR", rq_cond));
+      check(rq_cond == DZ_RQ_WAY,
+            $sformatf("eviction behind: condition %0d, expected a wait for a way", rq_cond));
     end
+    ev_free_count = EvictCount'(Cfg.evict_entries);
     idle(4);
   endtask
 
@@ -629,6 +663,10 @@ module tb_pipe_main;
     smb_rd_data     = '0;
     smb_rd_mask     = '0;
     scrub_valid     = 1'b0;
+    mt_valid        = 1'b0;
+    mt_line         = '0;
+    mt_way          = '0;
+    ev_free_count   = EvictCount'(Cfg.evict_entries);
     scrub_set       = '0;
     scrub_way       = '0;
     ecc_correct     = 1'b1;
@@ -655,9 +693,11 @@ module tb_pipe_main;
     case_store_merge(DZ_MSHR_READ_UNIQUE, DZ_MSHR_CMD_MERGE_STORE);
     case_victim_error(ErrDouble);
     case_victim_error(ErrSingle);
-    case_alloc_doubt(DZ_STATE_UD, ErrDouble);
-    case_alloc_doubt(DZ_STATE_UD, ErrNone);
-    case_alloc_doubt(DZ_STATE_UC, ErrNone);
+    case_mshr_behind(ErrDouble);
+    case_mshr_behind(ErrNone);
+    case_evict_behind(ErrDouble);
+    case_evict_behind(ErrSingle);
+    case_evict_behind(ErrNone);
     case_scrub(DZ_STATE_UC, ErrNone, DZ_STATE_UC);
     case_scrub(DZ_STATE_UC, ErrDouble, DZ_STATE_I);
     case_scrub(DZ_STATE_UD, ErrDouble, DZ_STATE_PD);

@@ -36,6 +36,7 @@ rtl/pipe/dz_pipe_replay.sv
 rtl/pipe/dz_pipe_snoop_resp.sv
 rtl/pipe/dz_pipe_main_arb.sv
 rtl/pipe/dz_pipe_main_lookup.sv
+rtl/pipe/dz_pipe_main_maint.sv
 rtl/pipe/dz_pipe_main_decide.sv
 rtl/pipe/dz_pipe_main_commit.sv
 rtl/pipe/dz_pipe_main.sv

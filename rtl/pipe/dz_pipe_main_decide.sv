@@ -397,66 +397,61 @@ module dz_pipe_main_decide #(
     end
   end
 
-  // REPAIR AND SCRUB
-  // Both tag copies of the way are read. A good copy, corrected if need be, is written back to
-  // both when either copy had an error. With both copies lost the way is poisoned. The line's
-  // data outcome is decided in stage 3 from its read. A way reserved for a fill is left alone.
-  function automatic decision_t scrub_decision(decision_t base);
-    decision_t                      dec;
-    logic      [       WayBits-1:0] way;
-    logic      [       TagBits-1:0] tag;
-    dz_state_e                      state;
-    dec            = base;
-    way            = s2_op_i.way;
-    dec.data_way   = way;
-    dec.tag_mask   = Ways'(1) << way;
-    dec.err_source = s2_op_i.source;
-    if (!s2_ue[way]) begin
-      tag   = s2_tags[way];
-      state = s2_states[way];
-    end else begin
-      tag   = s2_alt_tags[way];
-      state = s2_alt_states[way];
-    end
-    if (s2_rsv_q[way]) begin
-      dec.rsp_kind = DZ_SR_DONE;
-    end else if (s2_ue[way] && s2_alt_ue[way]) begin
-      dec.tag_wr       = 1'b1;
-      dec.tag_value    = '0;
-      dec.tag_state    = DZ_STATE_PT;
-      dec.err_valid    = 1'b1;
-      dec.err_class    = DZ_EC_UE_TAG;
-      dec.err_syndrome = 8'(tag_rd_syndrome_i[way]);
-    end else begin
-      dec.tag_value = tag;
-      dec.tag_state = state;
-      dec.tag_wr    = s2_ue[way] || s2_alt_ue[way] || s2_ce[way] || s2_alt_ce[way];
-      dec.err_valid = dec.tag_wr;
-      if (s2_ue[way] || s2_alt_ue[way]) begin
-        dec.err_class    = DZ_EC_UE_TAG;
-        dec.err_syndrome = s2_ue[way] ? 8'(tag_rd_syndrome_i[way]) : 8'(alt_rd_syndrome_i[way]);
-      end else begin
-        dec.err_class    = DZ_EC_CE_TAG;
-        dec.err_syndrome = s2_ce[way] ? 8'(tag_rd_syndrome_i[way]) : 8'(alt_rd_syndrome_i[way]);
-      end
-      if ((state != DZ_STATE_I) && !dz_state_poisoned(state) && (state != DZ_STATE_PT)) begin
-        dec.scrub      = 1'b1;
-        dec.tag_wr     = 1'b1;
-        dec.data_rd    = 1'b1;
-        dec.data_banks = '1;
-        dec.resv_clear = resv_valid_i && ({tag, s2_set} == resv_line_i);
-      end
-    end
-    return dec;
-  endfunction
+  // Defaults of every operation
+  decision_t s2_base;
 
   always_comb begin
-    s2_dec           = '0;
-    s2_dec.tag_value = s2_tag;
-    s2_dec.plru_bits = s2_plru_next;
-    s2_dec.data_way  = s2_hit_way;
-    s2_dec.rsp_kind  = DZ_SR_DONE;
-    s2_dec.err_source = op_source(s2_op_i.op);
+    s2_base            = '0;
+    s2_base.tag_value  = s2_tag;
+    s2_base.plru_bits  = s2_plru_next;
+    s2_base.data_way   = s2_hit_way;
+    s2_base.rsp_kind   = DZ_SR_DONE;
+    s2_base.err_source = op_source(s2_op_i.op);
+  end
+
+  // CBOs, flush steps, repairs and scrubs
+  decision_t s2_maint_dec;
+  logic      s2_maint_miss;
+
+  dz_pipe_main_maint #(
+      .Cfg       (Cfg),
+      .op_t      (op_t),
+      .decision_t(decision_t)
+  ) u_maint (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .s2_valid_i       (s2_valid_i),
+      .s2_op_i          (s2_op_i),
+      .base_i           (s2_base),
+      .s2_tags_i        (s2_tags),
+      .s2_states_i      (s2_states),
+      .s2_ue_i          (s2_ue),
+      .s2_ce_i          (s2_ce),
+      .tag_rd_syndrome_i(tag_rd_syndrome_i),
+      .s2_alt_tags_i    (s2_alt_tags),
+      .s2_alt_states_i  (s2_alt_states),
+      .s2_alt_ue_i      (s2_alt_ue),
+      .s2_alt_ce_i      (s2_alt_ce),
+      .alt_rd_syndrome_i(alt_rd_syndrome_i),
+      .s2_rsv_i         (s2_rsv_q),
+      .s2_hit_i         (s2_hit),
+      .s2_hit_way_i     (s2_hit_way),
+      .s2_hit_state_i   (s2_hit_state),
+      .s2_unique_i      (s2_unique),
+      .s2_rq_hit_i      (s2_rq_hit_q),
+      .s2_mshr_hit_i    (s2_mshr_hit_q),
+      .s2_mshr_idx_i    (s2_mshr_idx_q),
+      .s2_ev_hit_i      (s2_ev_hit_q),
+      .s2_ev_idx_i      (s2_ev_idx_q),
+      .s2_ev_free_i     (s2_ev_free),
+      .resv_valid_i     (resv_valid_i),
+      .resv_line_i      (resv_line_i),
+      .dec_o            (s2_maint_dec),
+      .miss_o           (s2_maint_miss)
+  );
+
+  always_comb begin
+    s2_dec = s2_base;
     case (s2_op_i.op)
       DZ_MP_INSTALL: begin
         s2_dec.rack     = 1'b1;
@@ -636,115 +631,10 @@ module dz_pipe_main_decide #(
         end
       end
 
-      DZ_MP_CBO: begin
-        s2_dec.bcast = !s2_unique;
-        if (s2_op_i.cbo == DZ_ST_CBO_ZERO) begin
-          // An older load of the line that waits for replay must not see the zeros
-          if (s2_rq_hit_q) begin
-            s2_dec.rsp_kind = DZ_SR_RETRY;
-          end else if (s2_hit && s2_ev_hit_q) begin
-            s2_dec.rsp_kind = DZ_SR_EVICT;
-            s2_dec.rsp_wait = WaitBits'(s2_ev_idx_q);
-          end else if (s2_unique) begin
-            s2_dec.zero       = 1'b1;
-            s2_dec.data_wr    = 1'b1;
-            s2_dec.data_banks = '1;
-            s2_dec.plru_wr    = 1'b1;
-            s2_dec.tag_wr     = 1'b1;
-            s2_dec.tag_mask   = Ways'(1) << s2_hit_way;
-            s2_dec.tag_state  = DZ_STATE_UD;
-          end else begin
-            s2_dec = miss_path(s2_dec, 1'b1, 1'b1);
-          end
-        end else if (s2_ev_hit_q) begin
-          s2_dec.rsp_kind = DZ_SR_EVICT;
-          s2_dec.rsp_wait = WaitBits'(s2_ev_idx_q);
-        end else if (s2_mshr_hit_q) begin
-          s2_dec.rsp_kind = DZ_SR_MSHR;
-          s2_dec.rsp_wait = WaitBits'(s2_mshr_idx_q);
-        end else if (s2_hit && dz_state_poisoned(s2_hit_state)) begin
-          // A poisoned line is never written back as good data; it stays and reports
-          s2_dec.rsp_kind  = DZ_SR_ERROR;
-          s2_dec.err_valid = 1'b1;
-          s2_dec.err_class = DZ_EC_POISON;
-        end else if (s2_hit && dz_state_dirty(s2_hit_state)) begin
-          if (!s2_ev_free) begin
-            s2_dec.rsp_kind = DZ_SR_RETRY;
-          end else begin
-            s2_dec.ue_cancel  = 1'b1;
-            s2_dec.ev_alloc   = 1'b1;
-            s2_dec.ev_state   = s2_hit_state;
-            s2_dec.ev_keep    = (s2_op_i.cbo == DZ_ST_CBO_CLEAN);
-            s2_dec.data_rd    = 1'b1;
-            s2_dec.data_banks = '1;
-            s2_dec.rsp_kind   = DZ_SR_EVICT;
-            if (s2_op_i.cbo != DZ_ST_CBO_CLEAN) begin
-              s2_dec.tag_wr     = 1'b1;
-              s2_dec.tag_mask   = Ways'(1) << s2_hit_way;
-              s2_dec.tag_state  = DZ_STATE_I;
-              s2_dec.resv_clear = resv_valid_i && (resv_line_i == s2_op_i.line);
-            end
-          end
-        end else if (s2_hit && (s2_op_i.cbo != DZ_ST_CBO_CLEAN) && s2_unique && !s2_ev_free) begin
-          s2_dec.rsp_kind = DZ_SR_RETRY;
-        end else if (s2_hit && (s2_op_i.cbo != DZ_ST_CBO_CLEAN)) begin
-          // A clean Unique line leaves with an Evict, which stage 3 drops when notifications
-          // are off. The entry holds the line, because a snoop before its AW is answered from
-          // it. A Shared copy is dropped here and its CleanInvalid follows.
-          s2_dec.tag_wr     = 1'b1;
-          s2_dec.tag_mask   = Ways'(1) << s2_hit_way;
-          s2_dec.tag_state  = DZ_STATE_I;
-          s2_dec.resv_clear = resv_valid_i && (resv_line_i == s2_op_i.line);
-          if (s2_unique) begin
-            s2_dec.ue_cancel  = 1'b1;
-            s2_dec.ev_alloc   = 1'b1;
-            s2_dec.ev_state   = s2_hit_state;
-            s2_dec.data_rd    = 1'b1;
-            s2_dec.data_banks = '1;
-            s2_dec.rsp_kind   = DZ_SR_EVICT;
-          end
-        end
-      end
-
-      DZ_MP_FLUSH: begin
-        s2_dec.data_way  = s2_op_i.way;
-        s2_dec.tag_value = s2_tags[s2_op_i.way];
-        if (s2_rsv_q[s2_op_i.way] && (s2_states[s2_op_i.way] != DZ_STATE_I)) begin
-          // The line's upgrade is on the bus: one transaction a line, so the flush waits
-          s2_dec.rsp_kind = DZ_SR_RETRY;
-        end else if (dz_state_poisoned(s2_states[s2_op_i.way])) begin
-          s2_dec.rsp_kind  = DZ_SR_ERROR;
-          s2_dec.err_valid = 1'b1;
-          s2_dec.err_class = DZ_EC_POISON;
-        end else if (s2_states[s2_op_i.way] == DZ_STATE_PT) begin
-          // Either form of the flush frees a way whose tag was lost
-          s2_dec.tag_wr    = 1'b1;
-          s2_dec.tag_mask  = Ways'(1) << s2_op_i.way;
-          s2_dec.tag_value = '0;
-          s2_dec.tag_state = DZ_STATE_I;
-          s2_dec.err_valid = 1'b1;
-          s2_dec.err_class = DZ_EC_POISON;
-        end else if (dz_state_dirty(s2_states[s2_op_i.way])) begin
-          if (!s2_ev_free) begin
-            s2_dec.rsp_kind = DZ_SR_RETRY;
-          end else begin
-            s2_dec.ue_cancel  = 1'b1;
-            s2_dec.ev_alloc   = 1'b1;
-            s2_dec.ev_state   = s2_states[s2_op_i.way];
-            s2_dec.ev_keep    = !s2_op_i.invalidate;
-            s2_dec.data_rd    = 1'b1;
-            s2_dec.data_banks = '1;
-            s2_dec.tag_wr     = s2_op_i.invalidate;
-            s2_dec.tag_mask   = Ways'(1) << s2_op_i.way;
-            s2_dec.tag_state  = DZ_STATE_I;
-          end
-        end else if (s2_states[s2_op_i.way] != DZ_STATE_I) begin
-          s2_dec.tag_wr    = s2_op_i.invalidate;
-          s2_dec.tag_mask  = Ways'(1) << s2_op_i.way;
-          s2_dec.tag_state = DZ_STATE_I;
-        end
-        if (s2_dec.tag_wr && resv_valid_i && ({s2_tags[s2_op_i.way], s2_set} == resv_line_i)) begin
-          s2_dec.resv_clear = 1'b1;
+      DZ_MP_CBO, DZ_MP_FLUSH, DZ_MP_SCRUB: begin
+        s2_dec = s2_maint_dec;
+        if (s2_maint_miss) begin
+          s2_dec = miss_path(s2_dec, 1'b1, 1'b1);
         end
       end
 
@@ -759,10 +649,6 @@ module dz_pipe_main_decide #(
 
       DZ_MP_TOUCH: begin
         s2_dec.plru_wr = 1'b1;
-      end
-
-      DZ_MP_SCRUB: begin
-        s2_dec = scrub_decision(s2_dec);
       end
 
       DZ_MP_PREFETCH: begin

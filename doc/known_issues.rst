@@ -56,7 +56,7 @@ Not built or not measured
 - Second review S2 in the L2 top: the probe table's reprobe of a grant made after an early probe is unit-tested, and ``l2tb_s2_grant_after_probe_b1`` sends invalidating snoops 0 to 15 cycles after an L1's request of a line the L2 holds, and counts the grants whose first beat falls between the AC handshake and the CR (6 of 16 in the last run). The inclusion checks then cover the reprobe. The probe table's unit test runs the early-probe mode without the stage-4 answer, which only the L2 tests reach.
 - Second review S3: a fill answered with PassDirty and an error installs the line poisoned (``top_m_poisoned_fill_store``, unit test ``mshr_*``), and ``feat_flush_poison`` flushes and cleans a poisoned line. The ACE checker learns that a line is poisoned only from such a fill or from a snoop answer with Error that keeps a dirty line, because poisoning itself is not seen at the ports. A Unique line that may be dirty and answers with Error and keeps its copy stays only possibly dirty in the checker, because a clean line with an uncorrectable word answers the same bits.
 - ECC repairs in the L1 main pipe are checked at the top level by the ECC feature tests. The unit test ``pipe_main`` covers only part of them: a store whose dirty victim reads with an error, the miss behind it, and a scrub of one way with no error, a correctable word and an uncorrectable one in clean and dirty lines. Tag repair from the other copy, poisoned ways, cancelled hits and the tag error events have no unit test.
-- Timing of the main pipe's stage-3 data check: an access whose data read finds an error is still cancelled in stage 3, but the cancel no longer reaches the stage-2 decision or a RAM enable or address. Stage 2 counts a stage-3 allocation before the check, and a cancelled operation writes its tag with the old state. In ``make synth`` of 952d2b7 (Timing, With the stage-3 cancel change) the decode no longer fails, but its paths to the MSHR free count (through the MSHR command that the cancel withholds) and to the write data of both tag copies (through the state that the cancel selects and the tag SECDED encoder) keep less than the 250 ps margin. Encoding both candidate tag words ahead of the check, and letting the MSHR file count an allocation before it, would take the decode off these ends as well. Neither is built.
+- Timing of the main pipe's stage-3 data check: an access whose data read finds an error is still cancelled in stage 3, but the cancel no longer reaches the stage-2 decision or a RAM enable or address. Stage 2 counts a stage-3 allocation before the check, and a cancelled operation writes its tag with the old state. In ``make synth`` of 952d2b7 (Timing and layout, With the stage-3 cancel change) the decode no longer fails, but its paths to the MSHR free count (through the MSHR command that the cancel withholds) and to the write data of both tag copies (through the state that the cancel selects and the tag SECDED encoder) keep less than the 250 ps margin. Encoding both candidate tag words ahead of the check, and letting the MSHR file count an allocation before it, would take the decode off these ends as well. Neither is built.
 - The worst L1 path in the same run fails (-363.9 ps as synthesized, -185.5 ps with resized drivers, no wires). It runs from the main tag RAM read through the tag SECDED decode, the stage-2 tag compare and victim choice and the main-pipe read enable to the data macro address, and it does not pass through the stage-3 check. Each bank's address multiplexer picks the main-pipe set when the main pipe reads that bank, and whether it reads depends on the tag compare. Selecting the address from the registered bank claim would take the compare off this path, but the load pipe would then lose every claimed bank, also when the main pipe does not read it, and that cost to the load rate has not been measured. It is not built.
 - A load whose word is uncorrectable in a line that is not poisoned replays until its repair has run. The repair goes ahead of every main-pipe source except fill installs, but the specification gives no bound for that wait.
 - A posted store dropped on a poisoned way or set is logged as POISON but is not reported to the next fence.

@@ -63,7 +63,7 @@ Not built or not measured
 - The top-level monitor accepts, for any snoop whose CR follows an AW of its line, an answer from the line as it was before that write, without checking that the snoop came before AWVALID. With R errors on, stores that a failed fill may have dropped are counted as possibly dropped, which weakens the load checks of those runs. The store-merge-buffer-full and replay-queue-full cover points are read from a held-off store or load channel, which stands in for them.
 - ECC at the top level: errors are injected by a testbench backdoor into the behavioral SRAM models (see the verification notes). The random ECC tests cannot tell which injected flips a hit consumed, so they check that no error is returned as good data and count the reports per set, not per flip.
 - Timing: the whole-L1 ``make synth`` run on 4722bee fails 2.5 ns at the slow corner without wires, worst setup slack -320.6 ps with 812 failing endpoints in 8 groups, hold +30.8 ps (``doc/timing.rst``). The worst group (768 endpoints) runs from the main tag RAM through the tag check and compare, the stage-2 lookup and decision and the bank select of the data array to the data macros' address pins in one cycle. The other seven are the stage-3 ECC cancel above, now failing by 128.6 to 197.9 ps. Neither is fixed in this RTL.
-- Placement timing (``make pnr PNR_STAGE=gp``, one unit at a time on 0503a70, estimated wires, before timing repair): the load pipe (+237.4 ps) and the ACE master (+217.2 ps) meet 2.5 ns but with less than the 250 ps we keep at this stage. Both worst paths are combinational from an input port to an output port: the load pipe's stage-2 tag compare into the replay-queue update, and the ACE master's compare of request and RACK lines into every channel ready (``doc/timing.rst``). The MSHR file, eviction buffer, snoop unit, replay queue, store-merge buffer, main pipe and the L2 main pipe were not placed on this RTL, and no unit has been routed.
+- Placement timing (``make pnr PNR_STAGE=gp``, one unit at a time on 0503a70, estimated wires, before timing repair): the load pipe (+237.4 ps) and the ACE master (+217.2 ps) meet 2.5 ns but with less than the 250 ps we keep at this stage. Both worst paths are combinational from an input port to an output port: the load pipe's stage-2 tag compare into the replay-queue update, and the ACE master's compare of request and RACK lines into every channel ready (``doc/timing.rst``). The replay queue, store-merge buffer, main pipe and the L2 main pipe were not placed on this RTL, and no unit has been routed.
 - Snoop line buffers: the snoop unit holds CD data in three line buffers taken at dispatch instead of one per AC slot. An SC that succeeded without its reservation was once seen with three buffers in ``top_rand_c2`` (seed 102) and its cause was never found. It was not seen again in that test, 15 more seeds of the two-core random test and 6 of the four-core atomics test, nor in the build-0, build-2 and build-4 random and long tests of ``tests.list`` run before the buffers went in. ``top_long_busy`` and ``top_long_reset``, which failed with the three buffers before the load-order fixes, pass.
 - Synthesis: the L2 default build synthesizes (345,939 cells on 9a83027) but fails 2.5 ns before placement, worst setup slack -2,810.9 ps at WC (``doc/timing.rst``). Most of it is the unbuffered reset-sweep net to the tag macros, but an MSHR valid bit through the main pipe's arbitration, commit and snoop answer into the snoop line buffers fails by 72.8 ps in logic alone.
 - Layout: ``make pnr`` has not been run to completion for any block. The L1 default is about 259,000 cells, past the 40,000 at which units are laid out one by one. On the RTL of 4087157 only the bank write queue (+934 ps) and the main pipe were taken to global placement (``doc/timing.rst``), and the main pipe needs 12% utilization for its 5,484 pins. The MSHR file was routed earlier with no router DRC violations, but its post-route timing was not reported. Units that take type parameters need build wrappers before the flow can take them, and the data array (about 62,000 cells) must be split first.

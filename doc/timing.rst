@@ -454,6 +454,24 @@ The units below were taken through floorplan and global placement with ``make pn
      - 40%
      - +237.4 ps, under the margin
      - ``tag_rd_tag_i`` through the stage-2 tag compare to the replay update ``rq_upd_done_o``, combinational
+   * - ``dz_mshr_file``
+     - 11,763
+     - 13,361
+     - 40%
+     - +314.2 ps
+     - ``lp_lk_line_i`` through the load-pipe line compare to ``lp_lk_hit_o``, combinational
+   * - ``dz_evict_buffer``
+     - 19,174
+     - 21,218
+     - 40%
+     - +374.8 ps
+     - ``snp_idx_i`` through the entry select to the snooped line data ``snp_data_o``, combinational
+   * - ``dz_snoop_unit`` (``dz_snoop_build``, on bc8686c)
+     - 13,012
+     - 13,271
+     - 40%
+     - +797.2 ps
+     - main-pipe answer slot ``rsp_slot_i`` to the CD line buffers (``line_data_q``)
    * - ``dz_ace_master`` (``dz_ace_master_build``)
      - 6,573
      - 7,667
@@ -461,14 +479,14 @@ The units below were taken through floorplan and global placement with ``make pn
      - +217.2 ps, under the margin
      - ``rack_line_i`` and ``mshr_ar_line_i`` through the RACK-queue line compare to every channel ready (``byp_aw_ready_o``, ``evict_aw_ready_o``, ``mshr_ar_ready_o``), combinational
 
-No endpoint fails in these four runs. The two paths under the margin run from an input port to an output port without a register, so in the whole L1 each one adds to the logic of the units on both sides:
+No endpoint fails in these seven runs. The snoop unit was run on bc8686c, with its three CD line buffers, and the others on 0503a70. The two paths under the margin run from an input port to an output port without a register, so in the whole L1 each one adds to the logic of the units on both sides:
 
 - Load pipe. The stage-2 tag word from the load tag copy is compared and the hit drives the replay-queue update in the same cycle, through nets of 26 to 39 loads. The proposed fix is to drive the replay update from a register (stage 3, or the replay queue's input), which moves the replay registration window by a cycle.
 - ACE master. A request's line and the line of the RACK being pushed in main-pipe stage 3 are compared with the RACK queue, and the result gates every channel's ready. The proposed fix is to compare requests against the queue's registered entries only and register a pushed line before it joins the compare, since a new read of a line cannot be presented in the cycle its install pushes the RACK, or to compute the hazard a cycle ahead from the requester's registered line.
 
 The main pipe was synthesized alone (``make synth SYNTH_TOP=dz_pipe_main``) on 4b67080, a branch commit that takes the stage-3 ECC cancel off the data read request. It has 17,692 cells and fails by 273.1 ps at WC without wires, with 11 endpoints in 3 groups. All three run from ``tag_rd_tag_i`` through the stage-2 tag compare, the PLRU victim choice and the decision to the data read request (``data_rd_bank_mask_o``, ``data_rd_en_o``, ``data_rd_way_o``), about 1,270 ps of logic between the ports. This is the unit share of the whole-L1 group from the main tag RAM to the data macro address above. The proposed fix is to make the stage-2 data read independent of the compare. Each data macro holds one way of one bank, so stage 2 can read the set in every way of the banks the operation type may need, with the enable and bank mask from registered stage-1 information, and select the way in stage 3 from the registered hit or victim way. The load pipe already claims a bank in all ways, so no bank conflict is added, at up to four times the main-pipe read energy.
 
-The remaining units of the list (``dz_mshr_file``, ``dz_evict_buffer``, ``dz_snoop_unit``, ``dz_pipe_replay``, ``dz_smb_buffer``, ``dz_pipe_main`` and the L2 main pipe) were not placed on this RTL. The run of the MSHR file was stopped during its synthesis to free the machine for a whole-L1 synthesis. On 4087157 ``dz_pipe_main`` (5,484 ports) did not fit its pins on M4 and M5 at 40% utilization, and at 12% its global placement had not converged (overflow still about 0.6 after 1,850 iterations). It has not been run with pins on two layer pairs.
+The remaining units of the list (``dz_pipe_replay``, ``dz_smb_buffer``, ``dz_pipe_main`` and the L2 main pipe) were not placed on this RTL, for lack of time on a shared machine. On 4087157 ``dz_pipe_main`` (5,484 ports) did not fit its pins on M4 and M5 at 40% utilization, and at 12% its global placement had not converged (overflow still about 0.6 after 1,850 iterations). It has not been run with pins on two layer pairs.
 
 No unit has been routed on this RTL. Global placement does not buffer the clock or the resets and does not repair long wires, so these figures are an estimate before timing repair.
 

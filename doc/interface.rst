@@ -589,7 +589,7 @@ Accesses that meet an error:
 
 A poisoned line stays resident and is never chosen as a victim. Every load, atomic and SC to it is answered with ``DZ_ERR_ECC``, a CBO clean, flush or invalidate of it returns ``DZ_ERR_ECC``, and the whole-cache flush leaves it in place. Each of these accesses logs POISON. A posted store drained into it writes its bytes, but a partly written 64-bit word stays uncorrectable, and the drain logs POISON. A snoop answers as the snoop table gives and logs POISON. Only CBO_ZERO, which writes the whole line, makes it good again.
 
-A way whose tag was lost in both copies is never a victim and never hits. Any access that misses in its set is answered with ``DZ_ERR_ECC`` (a posted store is dropped) and logs POISON, because the lost line may have been the one requested, and dirty. Either form of the whole-cache flush frees such a way and logs POISON. A set whose ways are all poisoned answers an access that misses in it the same way instead of making it wait.
+A way whose tag was lost in both copies is never a victim and never hits. Any access that misses in its set is answered with ``DZ_ERR_ECC`` and logs POISON, because the lost line may have been the one requested, and dirty. A posted store that misses there is dropped, and the next fence or release atomic returns ``DZ_ERR_BUS`` for it as for any failed posted store. Either form of the whole-cache flush frees such a way and logs POISON. A set whose ways are all poisoned answers an access that misses in it the same way instead of making it wait.
 
 Bus errors:
 

@@ -60,7 +60,6 @@ Not built or not measured
 - ECC repairs in the L1 main pipe (the repair and scrub operation, tag repair from the other copy, poisoned ways, cancelled accesses and the error events) have no unit test of their own. They are checked at the top level by the ECC feature tests.
 - A main-pipe access that reads an uncorrectable word is cancelled in stage 3 from the decoded data, and a repair's tag write and corrected-line write are chosen there too. This puts the data-RAM read and SECDED decode in front of the next main-pipe read enable and the data macro address. In ``make synth`` of fa94b6f it is the worst path, +160.8 ps at the slow corner without wires, less than the 10% of the period we keep as margin after synthesis (``doc/timing.rst``), and we expect it to fail after placement. Moving the cancel one stage later needs a fifth main-pipe stage: the same-set interlock must then cover stage 3, stage-4 tag writes must be bypassed to stage 1, and MSHR and eviction-entry allocations must all move to stage 4 so that the MSHR file still takes one command a cycle, which adds a cycle to the MSHR retirement bound and to the snoop answer. Reading all ways of the line in stage 1 instead would take the decode and the compare off those paths without a new stage, at the cost of four times the main-pipe read energy and a bank write-queue lookup of every way. Neither is built.
 - A load whose word is uncorrectable in a line that is not poisoned replays until its repair has run. The repair goes ahead of every main-pipe source except fill installs, but the specification gives no bound for that wait.
-- A posted store dropped on a poisoned way or set is logged as POISON but is not reported to the next fence.
 - A fill answered with PassDirty, IsShared and an error installs the line poisoned Unique, although other caches may hold it Shared. Only a repair keeps the Shared attribute of a line it poisons. The L2 has no poisoned Shared state at all.
 - The top-level monitor accepts, for any snoop whose CR follows an AW of its line, an answer from the line as it was before that write, without checking that the snoop came before AWVALID. With R errors on, stores that a failed fill may have dropped are counted as possibly dropped, which weakens the load checks of those runs. The store-merge-buffer-full and replay-queue-full cover points are read from a held-off store or load channel, which stands in for them.
 - ECC at the top level: errors are injected by a testbench backdoor into the behavioral SRAM models (see the verification notes). The random ECC tests cannot tell which injected flips a hit consumed, so they check that no error is returned as good data and count the reports per set, not per flip.

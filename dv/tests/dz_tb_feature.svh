@@ -1026,6 +1026,8 @@
         flip_t f;
         flip_t g;
         dz_tb_txn t;
+        dz_tb_txn s;
+        dz_tb_txn fc;
         x = fresh_line();
         y = same_set_line(x, 1);
         void'(st(0, DZ_ST_STORE, x + 8));
@@ -1041,6 +1043,24 @@
           cycles(4);
           expect_ecc_log(0, (8'h1 << ErrUeTag) | (8'h1 << ErrPoison), -1, x, 1'b1,
                          "tag lost in both copies", 2);
+          // a posted store that misses in the set is dropped, and the next fence reports it
+          s = new();
+          s.core = 0;
+          s.st_op = DZ_ST_STORE;
+          s.addr = y + 8;
+          s.size = 3;
+          s.delay = 0;
+          s.no_check = 1;
+          model.fill_store_data(s);
+          ports[0].st_q.push_back(s);
+          model.allow_bus_err = 1;
+          fc = st(0, DZ_ST_FENCE, '0);
+          wait_done(fc);
+          expect_err(fc, DZ_ERR_BUS, "fence after a store dropped in a set with a poisoned way");
+          fc = st(0, DZ_ST_FENCE, '0);
+          wait_done(fc);
+          expect_err(fc, DZ_ERR_NONE, "second fence after the dropped store");
+          model.allow_bus_err = 0;
           flush_all(0, 1'b1, busy);
           clear_log(0);
           load_expect(0, y, DZ_ERR_NONE, "miss in the set after the flush cleared the way", t);

@@ -51,7 +51,8 @@ module dz_smb_buffer #(
     input logic drain_all_i,  // fence or atomic waits for the buffer
     output logic empty_o,
     output logic drop_valid_o,  // posted store lost to a bus error
-    output logic [LineAddr-1:0] drop_line_o
+    output logic [LineAddr-1:0] drop_line_o,
+    output logic lost_valid_o  // posted store lost to a bus error or a poisoned way or set
 );
 
   import dz_pkg::*;
@@ -239,6 +240,10 @@ module dz_smb_buffer #(
       end
     end
   end
+
+  // A drain answered with an error was refused by a poisoned way or set. The main pipe has logged
+  // it, and the next fence or release atomic reports it like a bus error.
+  assign lost_valid_o = drop_valid_o || (upd_valid_i && (upd_kind_i == DZ_SR_ERROR));
 
   // ENTRY STATE
   always_ff @(posedge clk_i or negedge rst_ni) begin

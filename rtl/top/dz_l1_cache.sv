@@ -826,6 +826,7 @@ module dz_l1_cache #(
   logic                        smb_empty;
   logic                        smb_drop_valid;
   logic        [ LineAddr-1:0] smb_drop_line;
+  logic                        smb_lost_valid;
   logic                        at_drain_all;
   logic                        mt_drain_all;
 
@@ -862,7 +863,8 @@ module dz_l1_cache #(
       .drain_all_i      (at_drain_all || mt_drain_all),
       .empty_o          (smb_empty),
       .drop_valid_o     (smb_drop_valid),
-      .drop_line_o      (smb_drop_line)
+      .drop_line_o      (smb_drop_line),
+      .lost_valid_o     (smb_lost_valid)
   );
 
   // LOAD PIPE
@@ -1057,7 +1059,7 @@ module dz_l1_cache #(
   logic                       mt_rsp_bcast;
   logic                       store_error;
 
-  assign store_error = smb_drop_valid || (ev_done_valid && ev_done_err) ||
+  assign store_error = smb_lost_valid || (ev_done_valid && ev_done_err) ||
                        (byp_wr_err && byp_wr_err_posted);
 
   dz_maint_engine #(

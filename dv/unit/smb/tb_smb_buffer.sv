@@ -85,7 +85,8 @@ module tb_smb_buffer #(
       .drain_all_i      (drain_all),
       .empty_o          (empty),
       .drop_valid_o     (),
-      .drop_line_o      ()
+      .drop_line_o      (),
+      .lost_valid_o     ()
   );
 
   // REFERENCE

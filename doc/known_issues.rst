@@ -70,7 +70,7 @@ Not built or not measured
 - CI time: one ``.ci/run`` in a fresh clone with an empty HOME took 22 minutes 16 seconds of wall clock on the 8-core development machine, with one hand-run mutant check beside it for its first ten minutes (lint, elab and formal about 5 minutes, then the mutants beside the tests, the tests 17 minutes). A machine with fewer cores takes longer in proportion.
 - Line and branch coverage has not been measured (``make coverage`` was not run), so the 90% coverage aim of the sign-off rules is not shown, and ``.ci/run`` does not run it. Mutant rows 6, 11 and 19 are held out of CI for want of a test that catches them (``doc/mutants.rst``). The draw put no row on the scrubber (``dz_data_scrub``), so it has no mutant row.
 - The MSHR retirement bound that the pipeline model checks has no top-level test, because an MSHR being freed is not seen at the ports. It is asserted in the MSHR file (the install frees or reissues its entry in its own stage 3), and that assertion runs in every simulation that includes the MSHR file.
-- The replay queue's same-word load order (a load waits for older loads of its core word) is checked at the top level only. The unit test and the proof harness give their requests different words or four words at random, and neither asserts the order itself.
+- The replay queue's same-word load order (a load waits for older loads of its core word) is asserted by the queue itself in simulation, which the unit test ``pipe_replay`` (one case of three loads of one word) and every top-level test run. The proof harness does not check it, because the assertion keeps an allocation counter that only simulation can afford.
 - The L1 and L2 tops repeat large wiring blocks (the instantiation of the shared units), and the L2 main pipe (``dz_pipe_l2_main_lookup.sv``) repeats parts of the lookup of the L1 main pipe. A shared unit-wiring layer would remove most of it.
 - The L2 rumur model has one line, so the design-review case R7 (releases stuck behind acquires of other lines) is not model-checked, and it has no errors, reset, CBOs or uncached accesses (``doc/protocol_model.rst``).
 - The L2 testbench judges inclusion from the ports only. A clean line can leave an L2 without an ACE transaction, so an L1 that keeps a line its L2 dropped silently is seen only at the next snoop, writeback or grant of that line. It drives no DVM messages. Only the ECC and flush tests drive APB, and the random tests inject no array errors. The ECC tests find a line's way by matching its latest data in the data RAMs, and they take the data bits of each 72-bit code word to be its low 64 bits.

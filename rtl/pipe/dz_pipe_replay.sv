@@ -471,6 +471,45 @@ module dz_pipe_replay #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) mp_issue_ready_i |-> mp_issue_valid_o)
   else $error("dz_pipe_replay: main pipe took an issue that was not offered");
 
+  // Same-word order: an entry is issued to either pipe only when no entry of its core word that
+  // was allocated before it is still in the queue. The allocation stamps exist for this check.
+  logic [31:0] alloc_count_q;
+  logic [Entries-1:0][31:0] alloc_stamp_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_count_q <= '0;
+      alloc_stamp_q <= '0;
+    end else if (alloc_valid_i) begin
+      alloc_count_q <= alloc_count_q + 1;
+      for (int unsigned entry = 0; entry < Entries; entry++) begin
+        if (free_onehot[entry]) begin
+          alloc_stamp_q[entry] <= alloc_count_q;
+        end
+      end
+    end
+  end
+
+  for (genvar entry = 0; entry < Entries; entry++) begin : gen_word_order
+    logic older_same_word;
+
+    always_comb begin
+      older_same_word = 1'b0;
+      for (int unsigned other = 0; other < Entries; other++) begin
+        if ((other != entry) && valid_q[other] &&
+            (addr_q[other][PaBits-1:PaBits-WordAddr] == addr_q[entry][PaBits-1:PaBits-WordAddr]) &&
+            (alloc_stamp_q[other] < alloc_stamp_q[entry])) begin
+          older_same_word = 1'b1;
+        end
+      end
+    end
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     (lp_issue_valid_o && lp_issue_ready_i && lp_pick[entry]) ||
+                     (mp_issue_valid_o && mp_issue_ready_i && mp_pick[entry]) |-> !older_same_word)
+    else $error("dz_pipe_replay: entry %0d issued before an older load of its core word", entry);
+  end
+
   // Bounded wait: issues or wake-ups of other entries while an entry is ready or waiting
   for (genvar entry = 0; entry < Entries; entry++) begin : gen_fair
     logic [CountBits-1:0] lp_passed_q;

@@ -12,6 +12,7 @@ module tb_pipe_replay;
   localparam int unsigned TagBits = Cfg.core_tag_bits;
   localparam int unsigned PaBits = Cfg.pa_bits;
   localparam int unsigned CountBits = $clog2(Entries + 1);
+  localparam logic [PaBits-1:0] SharedWord = PaBits'(30) << 6;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -20,6 +21,7 @@ module tb_pipe_replay;
 
   logic                 alloc_valid;
   logic [TagBits-1:0]   alloc_tag;
+  logic [PaBits-1:0]    alloc_addr;
   logic [2:0]           alloc_cond;
   logic [WaitBits-1:0]  alloc_wait;
   logic                 alloc_main;
@@ -57,7 +59,7 @@ module tb_pipe_replay;
       .rst_ni            (rst_n),
       .alloc_valid_i     (alloc_valid),
       .alloc_tag_i       (alloc_tag),
-      .alloc_addr_i      (PaBits'(alloc_tag) << 6),  // one line a live tag
+      .alloc_addr_i      (alloc_addr),
       .alloc_size_i      ('0),
       .alloc_cond_i      (alloc_cond),
       .alloc_wait_idx_i  (alloc_wait),
@@ -132,9 +134,16 @@ module tb_pipe_replay;
     idle_inputs();
   endtask
 
+  // One line a live tag, unless the address is given
   task automatic alloc(int tag, logic [2:0] cond, int wait_idx, logic main);
+    alloc_at(tag, cond, wait_idx, main, PaBits'(tag) << 6);
+  endtask
+
+  task automatic alloc_at(int tag, logic [2:0] cond, int wait_idx, logic main,
+                          logic [PaBits-1:0] addr);
     alloc_valid = 1'b1;
     alloc_tag   = TagBits'(tag);
+    alloc_addr  = addr;
     alloc_cond  = cond;
     alloc_wait  = WaitBits'(wait_idx);
     alloc_main  = main;
@@ -177,6 +186,7 @@ module tb_pipe_replay;
     int entries[4];
     idle_inputs();
     alloc_tag   = '0;
+    alloc_addr  = '0;
     alloc_cond  = '0;
     alloc_wait  = '0;
     alloc_main  = 1'b0;
@@ -295,6 +305,41 @@ module tb_pipe_replay;
       step();
     end
 
+    // Loads of one core word leave in the order they arrived: two ready loads wait for an older
+    // one that waits on an MSHR
+    lp_log.delete();
+    alloc_at(10, DZ_RQ_MSHR, 3, 1'b1, SharedWord);
+    step();
+    alloc_at(11, DZ_RQ_READY, 0, 1'b0, SharedWord + 2);
+    step();
+    alloc_at(12, DZ_RQ_READY, 0, 1'b1, SharedWord + 4);
+    step();
+    expect_quiet(6, "load issued to the main pipe past an older load of its word");
+    if (lp_log.size() != 0) begin
+      fail($sformatf("tag %0d issued to the load pipe past an older load of its word", lp_log[0]));
+    end
+    free_valid = 1'b1;
+    free_idx   = 3;
+    step();
+    expect_main(10, 4, entry);
+    main_result(entry, DZ_RQ_READY, 0);
+    mp_upd_main = 1'b0;
+    step();
+    expect_main(12, 12, entry);
+    if ((lp_log.size() != 2) || (lp_log[0] != 10) || (lp_log[1] != 11)) begin
+      fail($sformatf("same-word loads left the load pipe as %p, expected tags 10 and 11 before 12",
+                     lp_log));
+    end
+    main_result(entry, DZ_RQ_READY, 0);
+    mp_upd_main = 1'b0;
+    step();
+    repeat (6) begin
+      step();
+    end
+    if (!empty) begin
+      fail("queue not empty after the same-word case");
+    end
+
     if (errors == 0) begin
       $display("PASS tb_pipe_replay");
     end else begin
@@ -318,6 +363,15 @@ module tb_pipe_replay;
   end
 
   assign lp_ready = lp_valid;
+
+  // Tags taken by the load pipe, in order
+  int lp_log[$];
+
+  always @(posedge clk) begin
+    if (lp_valid && lp_ready) begin
+      lp_log.push_back(int'(lp_tag));
+    end
+  end
 
   always_comb begin
     lp_upd_valid = lp_s2_valid;

@@ -425,7 +425,7 @@ Two limits remain:
 Global placement
 ----------------
 
-The units below were taken through floorplan and global placement with ``make pnr PNR_STAGE=gp PNR_UNITS=<unit>`` on the RTL of 0503a70 (the flow files of 9111e25), one run at a time with ``NUM_CORES=3``, and timed at WC with wire parasitics estimated from the placement and an ideal clock. Port delays are those of the SDC (30% of the cycle on each side of the unit). Cells are after synthesis, instances after placement (the floorplan adds port buffers and tap cells). We keep 250 ps (10% of the period) of margin at this stage, because timing repair, clock skew and routing are still to come.
+The units below were taken through floorplan and global placement with ``make pnr PNR_STAGE=gp PNR_UNITS=<unit>`` on the RTL of 0503a70 (the snoop unit on bc8686c), with the flow files of 9111e25, one run at a time with ``NUM_CORES=3``, and timed at WC with wire parasitics estimated from the placement and an ideal clock. Port delays are those of the SDC (30% of the cycle on each side of the unit). Cells are after synthesis, instances after placement (the floorplan adds port buffers and tap cells). We keep 250 ps (10% of the period) of margin at this stage, because timing repair, clock skew and routing are still to come.
 
 .. list-table::
    :header-rows: 1

@@ -55,7 +55,7 @@ Before placement the clock is ideal and nets have no wire load. Resets are not b
 Buffered estimate
 -----------------
 
-From 9111e25 ``syn/timing.tcl`` times the netlist twice. The first set of reports is the netlist as synthesis leaves it. Then the resizer (``repair_design``) buffers and resizes nets that break the library's slew, capacitance and fanout limits, still with no wire load, and the reports ending in ``_buffered`` and the lines marked ``buffered`` in ``synth_summary.txt`` time that copy. The buffered netlist is not written out. We added this because the L2's reset sweep drives the write ports of every tag macro through a few cells, and that one net hid every logic path of the L2 report. The whole-L1 figures below predate it.
+From 9111e25 ``syn/timing.tcl`` times the netlist twice. The first set of reports is the netlist as synthesis leaves it. Then the resizer (``repair_design``) buffers and resizes nets that break the library's slew, capacitance and fanout limits, still with no wire load, and the reports ending in ``_buffered`` and the lines marked ``buffered`` in ``synth_summary.txt`` time that copy. The buffered netlist is not written out. We added this because the L2's reset sweep drives the write ports of every tag macro through a few cells, and that one net hid every logic path of the L2 report. The whole-L1 figures of 4722bee below predate it.
 
 Results
 =======

@@ -514,6 +514,8 @@ Where snoops meet local requests
 
 A WriteBack, WriteClean or Evict of a line is not issued on AW while a snoop of that line is waiting for its CR handshake. The CR of a snoop answered from the line, or from its eviction entry, therefore reaches the interconnect before the write.
 
+In the L1 a stream of snoops to one line cannot hold its write back without bound. Once snoops of its line have kept an eviction entry from AWVALID for 16 cycles, every snoop of that line whose AC handshake comes later is held in the snoop queue until the entry has raised AWVALID, and the write no longer waits for it. The write then waits only for the snoops of its line that were queued before, at most ``snoop_entries``, and for their CR handshakes. A held snoop is then answered as one that meets an eviction entry with AWVALID raised, after the B, and its CR, like every CR, leaves in AC order. This is the one case in which an AW of a line is issued while a snoop of that line waits for its CR handshake, and its CR then reports the line as it is after the write. One line is held at a time, so an entry whose line is not held waits for the entries held before it. The L2 does not hold snoops.
+
 A snoop never waits for data of this cache's own outstanding reads, so no cycle of waits forms through the interconnect.
 
 Requirements on the interconnect

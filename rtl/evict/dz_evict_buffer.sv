@@ -46,6 +46,9 @@ module dz_evict_buffer #(
     // Snoops from AC handshake until CR handshake
     input logic [QueueSnoops-1:0] queue_snoop_valid_i,
     input logic [QueueSnoops-1:0][LineAddrBits-1:0] queue_snoop_line_i,
+    // Line whose newly arriving snoops the snoop queue holds back
+    output logic hold_valid_o,
+    output logic [LineAddrBits-1:0] hold_line_o,
     // AW
     output logic aw_valid_o,
     input logic aw_ready_i,
@@ -143,6 +146,53 @@ module dz_evict_buffer #(
     assign aw_candidate[entry] = live[entry] && !committed_q[entry] && !snoop_block[entry]
                               && !(snp_valid_i && (snp_idx_i == IdxBits'(entry)));
   end
+
+  // SNOOP HOLD
+  // An entry that snoops of its line have kept from AWVALID for HoldAfter cycles has the snoop
+  // queue hold back every snoop of that line that arrives from then on, until the entry raises
+  // AWVALID. Only the snoops queued before the hold then stand between the entry and its AW, so
+  // a stream of snoops to one line cannot delay the write without bound. One line is held at a
+  // time. The held snoops are younger than every snoop the entry still waits for, so no CR that
+  // the entry waits for is ordered behind one of them.
+  localparam int unsigned HoldAfter = 16;
+  localparam int unsigned WaitBits = $clog2(HoldAfter + 1);
+
+  logic [Entries-1:0][WaitBits-1:0] wait_q;  // cycles kept from AWVALID by snoops
+  logic [Entries-1:0]               starved;
+  logic [        IdxBits-1:0]       starved_idx;
+  logic                             starved_any;
+  logic                             hold_q;
+  logic [        IdxBits-1:0]       hold_idx_q;
+  logic                             hold_live;
+
+  for (genvar entry = 0; entry < Entries; entry++) begin : gen_starved
+    assign starved[entry] = live[entry] && !committed_q[entry] &&
+                            (32'(wait_q[entry]) == HoldAfter);
+  end
+
+  dz_find_first #(
+      .N(Entries)
+  ) u_starved_first (
+      .in_i    (starved),
+      .onehot_o(),
+      .index_o (starved_idx),
+      .valid_o (starved_any)
+  );
+
+  assign hold_live = hold_q && live[hold_idx_q] && !committed_q[hold_idx_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_q     <= 1'b0;
+      hold_idx_q <= '0;
+    end else if (!hold_live) begin
+      hold_q     <= starved_any;
+      hold_idx_q <= starved_idx;
+    end
+  end
+
+  assign hold_valid_o = hold_live;
+  assign hold_line_o  = line_q[hold_idx_q];
 
   assign aw_slot_free = !aw_valid_q || aw_ready_i;
 
@@ -308,9 +358,11 @@ module dz_evict_buffer #(
         state_q[entry]     <= DZ_STATE_I;
         op_q[entry]        <= DZ_EVICT_EVICT;
         keep_q[entry]      <= 1'b0;
+        wait_q[entry]      <= '0;
       end else begin
         valid_q[entry] <= valid_d[entry];
         if (alloc_here) begin
+          wait_q[entry]      <= '0;
           retire_q[entry]    <= 1'b0;
           committed_q[entry] <= 1'b0;
           aw_done_q[entry]   <= 1'b0;
@@ -343,6 +395,10 @@ module dz_evict_buffer #(
                 state_q[entry] <= DZ_STATE_SC;
               end
             endcase
+          end
+
+          if (!committed_q[entry] && snoop_block[entry] && (32'(wait_q[entry]) < HoldAfter)) begin
+            wait_q[entry] <= wait_q[entry] + 1'b1;
           end
 
           // Write progress

@@ -39,6 +39,10 @@ module dz_snoop_unit #(
     output logic     [LineBits-1:0] pend_line_o     [Slots],
     output logic                    cr_pend_valid_o,  // CR of a line snoop not yet taken
     output logic     [LineBits-1:0] cr_pend_line_o,
+    // Snoops of this line that arrive while it is held wait until the hold ends
+    input  logic                    hold_valid_i,
+    input  logic     [LineBits-1:0] hold_line_i,
+    output logic     [   Slots-1:0] pend_held_o,
     // TLB maintenance sideband
     output logic                    tlbm_valid_o,
     input  logic                    tlbm_ready_i,
@@ -104,6 +108,7 @@ module dz_snoop_unit #(
   logic [3:0] slot_snoop_q[Slots];
   logic [4:0] slot_cr_q[Slots];
   logic [Slots-1:0] slot_holds_q;  // owns a line buffer
+  logic [Slots-1:0] slot_held_q;  // arrived while its line was held, not sent since
   logic [LineIdxBits-1:0] slot_line_q[Slots];
   slot_t wr_ptr_q;
   slot_t rd_ptr_q;
@@ -173,7 +178,8 @@ module dz_snoop_unit #(
 
   always_comb begin
     for (int unsigned slot = 0; slot < Slots; slot++) begin
-      waiting[slot] = slot_valid_q[slot] && !slot_dvm_q[slot] && (slot_state_q[slot] == SLOT_WAIT)
+      waiting[slot] = slot_valid_q[slot] && !slot_dvm_q[slot] && !slot_held_q[slot]
+          && (slot_state_q[slot] == SLOT_WAIT)
           && (((slot_t'(slot) == rd_ptr_q) || (slot_t'(slot) == second_slot)) ? one_free
                                                                               : younger_fits);
       at_or_after_head[slot] = slot >= int'(rd_ptr_q);
@@ -231,6 +237,7 @@ module dz_snoop_unit #(
     if (!rst_ni) begin
       slot_valid_q <= '0;
       slot_dvm_q   <= '0;
+      slot_held_q  <= '0;
       for (int unsigned slot = 0; slot < Slots; slot++) begin
         slot_state_q[slot] <= SLOT_WAIT;
         slot_retry_q[slot] <= '0;
@@ -258,10 +265,14 @@ module dz_snoop_unit #(
         if (head_retire && (rd_ptr_q == slot_t'(slot))) begin
           slot_valid_q[slot] <= 1'b0;
         end
+        if (!hold_valid_i || (slot_addr_q[slot][AddrBits-1:OffsetBits] != hold_line_i)) begin
+          slot_held_q[slot] <= 1'b0;
+        end
         if (ac_push && (wr_ptr_q == slot_t'(slot))) begin
           slot_valid_q[slot] <= 1'b1;
           slot_dvm_q[slot]   <= (ac_i.snoop == AcSnoopDvmMessage) || (ac_i.snoop == AcSnoopDvmComplete);
           slot_state_q[slot] <= SLOT_WAIT;
+          slot_held_q[slot]  <= hold_valid_i && (ac_i.addr[AddrBits-1:OffsetBits] == hold_line_i);
         end
       end
     end
@@ -334,6 +345,7 @@ module dz_snoop_unit #(
     for (int unsigned slot = 0; slot < Slots; slot++) begin
       pend_valid_o[slot] = slot_valid_q[slot] && !slot_dvm_q[slot];
       pend_line_o[slot]  = slot_addr_q[slot][AddrBits-1:OffsetBits];
+      pend_held_o[slot]  = slot_valid_q[slot] && slot_held_q[slot];
     end
   end
 

@@ -23,6 +23,8 @@ module dz_snoop_build (
   rsp_retry_i,
   rsp_cr_i,
   rsp_data_i,
+  hold_valid_i,
+  hold_line_i,
   tlbm_valid_o,
   tlbm_ready_i,
   tlbm_o,
@@ -59,6 +61,8 @@ module dz_snoop_build (
   input  logic                    rsp_retry_i;
   input  logic     [         4:0] rsp_cr_i;
   input  logic     [DataBits-1:0] rsp_data_i;
+  input  logic                    hold_valid_i;
+  input  logic     [LineBits-1:0] hold_line_i;
   output logic                    tlbm_valid_o;
   input  logic                    tlbm_ready_i;
   output b_dvm_msg_t              tlbm_o;
@@ -96,6 +100,11 @@ module dz_snoop_build (
       .rsp_data_i      (rsp_data_i),
       .pend_valid_o    (),
       .pend_line_o     (),
+      .cr_pend_valid_o (),
+      .cr_pend_line_o  (),
+      .hold_valid_i    (hold_valid_i),
+      .hold_line_i     (hold_line_i),
+      .pend_held_o     (),
       .tlbm_valid_o    (tlbm_valid_o),
       .tlbm_ready_i    (tlbm_ready_i),
       .tlbm_o          (tlbm_o),

@@ -60,6 +60,8 @@ module tb_evict #(
   logic [Stages-1:0][LineAddrBits-1:0] pipe_snoop_line;
   logic [QueueSnoops-1:0] queue_snoop_valid;
   logic [QueueSnoops-1:0][LineAddrBits-1:0] queue_snoop_line;
+  logic hold_valid;
+  logic [LineAddrBits-1:0] hold_line;
   logic aw_valid;
   logic aw_ready;
   logic [IdxBits-1:0] aw_idx;
@@ -113,6 +115,8 @@ module tb_evict #(
       .pipe_snoop_line_i (pipe_snoop_line),
       .queue_snoop_valid_i(queue_snoop_valid),
       .queue_snoop_line_i (queue_snoop_line),
+      .hold_valid_o       (hold_valid),
+      .hold_line_o        (hold_line),
       .aw_valid_o        (aw_valid),
       .aw_ready_i        (aw_ready),
       .aw_idx_o          (aw_idx),
@@ -173,6 +177,8 @@ module tb_evict #(
   bit prev_q_valid[QueueSnoops];
   logic [LineAddrBits-1:0] prev_q_line[QueueSnoops];
   int queue_holds = 0;
+  int hold_cycles = 0;
+  int held_snoops = 0;
 
   bit debug = $test$plusargs("debug");
   int cycle = 0;
@@ -295,6 +301,9 @@ module tb_evict #(
     $display("tb_evict build %0d: %0d cycles with an entry held by a snoop awaiting its CR", Build,
              queue_holds);
     if (queue_holds == 0) fail("no entry waited for the CR of a snoop to its line");
+    $display("tb_evict build %0d: %0d cycles with a line held at the snoop queue, %0d snoops held",
+             Build, hold_cycles, held_snoops);
+    if (held_snoops == 0) fail("no snoop was held back for a waiting entry");
     if (b_errors == 0) fail("no B error was exercised");
     if (drops == 0) fail("no silent drop was exercised");
     if (!reset_done) fail("no reset under traffic");
@@ -390,7 +399,9 @@ module tb_evict #(
     if ($urandom_range(0, 2) == 0) begin
       logic [LineAddrBits-1:0] line;
       line = pick_line();
-      if (!((s_valid[1] && s_line[1] == line) || (s_valid[2] && s_line[2] == line))) begin
+      if (hold_valid && (line == hold_line)) begin
+        held_snoops++;
+      end else if (!((s_valid[1] && s_line[1] == line) || (s_valid[2] && s_line[2] == line))) begin
         s_valid[0] = 1'b1;
         s_line[0]  = line;
       end
@@ -452,6 +463,16 @@ module tb_evict #(
 
   // OBSERVATION OF THE CURRENT CYCLE
   task automatic check_and_update();
+    // A held line belongs to an entry that has not raised AWVALID
+    if (hold_valid) begin
+      bit found = 1'b0;
+      hold_cycles++;
+      for (int i = 0; i < Entries; i++) begin
+        if (m_live[i] && !m_committed[i] && (m_line[i] == hold_line)) found = 1'b1;
+      end
+      if (!found) fail($sformatf("line %0h held for no waiting entry", hold_line));
+    end
+
     // Completion: a B is reported the next cycle, a cancel within a few cycles
     if (done_valid) begin
       int idx = int'(done_idx);

@@ -56,6 +56,9 @@ module tb_snoop_unit #(
   logic                sync_done;
   logic                cmp_valid;
   logic                cmp_ready;
+  logic                hold_valid;
+  logic [LineBits-1:0] hold_line;
+  logic [   Slots-1:0] pend_held;
 
   dz_snoop_unit #(
       .Cfg      (Cfg),
@@ -89,6 +92,9 @@ module tb_snoop_unit #(
       .pend_line_o     (pend_line),
       .cr_pend_valid_o (cr_pend_valid),
       .cr_pend_line_o  (cr_pend_line),
+      .hold_valid_i    (hold_valid),
+      .hold_line_i     (hold_line),
+      .pend_held_o     (pend_held),
       .tlbm_valid_o    (tlbm_valid),
       .tlbm_ready_i    (tlbm_ready),
       .tlbm_o          (tlbm),
@@ -196,6 +202,10 @@ module tb_snoop_unit #(
         ac_count++;
         if (!item.dvm) begin
           seq_of_line[item.addr[Cfg.pa_bits-1:OffsetBits]] = sent.size() - 1;
+          if (hold_valid && (hold_line == item.addr[Cfg.pa_bits-1:OffsetBits])) begin
+            held_seq[sent.size() - 1] = 1'b1;
+            held_count++;
+          end
           if (item.cr[CrDataTransfer]) begin
             int unsigned start;
             start = int'(item.addr[OffsetBits-1:0]) / (BusBits / 8);
@@ -270,6 +280,9 @@ module tb_snoop_unit #(
         end else begin
           op.seq = seq_of_line[req_line];
           if (req_snoop != sent[op.seq].snoop) fail("request carries the wrong snoop type");
+          if (held_seq.exists(op.seq) && hold_valid && (hold_line == req_line)) begin
+            fail($sformatf("snoop %0d sent to the main pipe while its line is held", op.seq));
+          end
           if (!pend_valid[req_slot] || pend_line[req_slot] != req_line) begin
             fail("request slot not shown in flight");
           end
@@ -279,6 +292,45 @@ module tb_snoop_unit #(
         end
       end
       req_ready <= !stress || ($urandom_range(0, 2) != 0);
+    end
+  end
+
+  // LINE HOLD
+  // Now and then the line of the snoop on offer is held for a while, as an eviction entry that
+  // has waited asks. Snoops that arrive while their line is held must stay out of the main pipe.
+  int unsigned held_count = 0;
+  int unsigned hold_left = 0;
+  bit          held_seq[int unsigned];
+  logic        hold_was_valid = 1'b0;
+  logic [LineBits-1:0] hold_was_line = '0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hold_valid <= 1'b0;
+      hold_left = 0;
+      held_seq.delete();
+    end else begin
+      foreach (pend_held[slot]) begin
+        // The flag may trail the end of a hold by one cycle
+        if (pend_held[slot] && !(pend_valid[slot] &&
+            ((hold_valid && pend_line[slot] == hold_line) ||
+             (hold_was_valid && pend_line[slot] == hold_was_line)))) begin
+          fail($sformatf("slot %0d shown held for a line that is not held", slot));
+        end
+      end
+      hold_was_valid = hold_valid;
+      hold_was_line  = hold_line;
+      if (hold_left != 0) begin
+        hold_left--;
+        if (hold_left == 0) begin
+          hold_valid <= 1'b0;
+          held_seq.delete();
+        end
+      end else if (stress && offer_valid && !offer.dvm && ($urandom_range(0, 15) == 0)) begin
+        hold_valid <= 1'b1;
+        hold_line  <= offer.addr[Cfg.pa_bits-1:OffsetBits];
+        hold_left = $urandom_range(2, 40);
+      end
     end
   end
 
@@ -376,6 +428,7 @@ module tb_snoop_unit #(
     tlbm_ready = 1'b0;
     sync_done = 1'b0;
     cmp_ready = 1'b0;
+    hold_line = '0;
     repeat (5) @(posedge clk);
     // Nothing is accepted while in reset
     if (ac_ready || cr_valid || cd_valid || req_valid || tlbm_valid || cmp_valid) begin
@@ -416,8 +469,9 @@ module tb_snoop_unit #(
     if (completes != sync_done_sent) begin
       fail($sformatf("%0d DVM Completes for %0d Syncs", completes, sync_done_sent));
     end
-    $display("snoops %0d, CD beats %0d, retries %0d, syncs %0d, completes %0d", ac_count,
-             cd_count, retries, sync_forwarded, completes);
+    $display("snoops %0d, CD beats %0d, retries %0d, syncs %0d, completes %0d, held %0d", ac_count,
+             cd_count, retries, sync_forwarded, completes, held_count);
+    if (held_count == 0) fail("no snoop arrived while its line was held");
     if (errors == 0 && ac_count >= Snoops && retries > 0 && syncs_expected > 0) begin
       $display("PASS tb_snoop_unit build %0d", Build);
     end else begin

@@ -255,13 +255,17 @@ module dz_cache_outer #(
   logic [LineAddr-1:0] snp_pend_line[Cfg.snoop_entries];
   logic snp_cr_pend_valid;
   logic [LineAddr-1:0] snp_cr_pend_line;
+  logic [Cfg.snoop_entries-1:0] snp_pend_held;
+  logic ev_hold_valid;
+  logic [LineAddr-1:0] ev_hold_line;
   logic [Cfg.snoop_entries:0] queue_snoop_valid;
   logic [Cfg.snoop_entries:0][LineAddr-1:0] queue_snoop_line;
 
-  // Snoops from AC to CR handshake, the last one in the CR register
+  // Snoops from AC to CR handshake, the last one in the CR register. Snoops held back for an
+  // eviction entry that has waited do not keep it from AWVALID. The L2 holds no snoops.
   always_comb begin
     for (int unsigned slot = 0; slot < Cfg.snoop_entries; slot++) begin
-      queue_snoop_valid[slot] = snp_pend_valid[slot];
+      queue_snoop_valid[slot] = snp_pend_valid[slot] && !snp_pend_held[slot];
       queue_snoop_line[slot]  = snp_pend_line[slot];
     end
     queue_snoop_valid[Cfg.snoop_entries] = snp_cr_pend_valid;
@@ -300,6 +304,8 @@ module dz_cache_outer #(
       .pipe_snoop_line_i  (pipe_snoop_line_i),
       .queue_snoop_valid_i(queue_snoop_valid),
       .queue_snoop_line_i (queue_snoop_line),
+      .hold_valid_o       (ev_hold_valid),
+      .hold_line_o        (ev_hold_line),
       .aw_valid_o         (ev_aw_valid),
       .aw_ready_i         (ev_aw_ready),
       .aw_idx_o           (ev_aw_idx),
@@ -531,6 +537,9 @@ module dz_cache_outer #(
       .pend_line_o     (snp_pend_line),
       .cr_pend_valid_o (snp_cr_pend_valid),
       .cr_pend_line_o  (snp_cr_pend_line),
+      .hold_valid_i    (ev_hold_valid && (Cfg.variant == dz_pkg::DZ_VARIANT_L1)),
+      .hold_line_i     (ev_hold_line),
+      .pend_held_o     (snp_pend_held),
       .tlbm_valid_o    (snp_tlbm_valid),
       .tlbm_ready_i    (tlbm_ready_i),
       .tlbm_o          (tlbm_o),

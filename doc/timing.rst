@@ -52,126 +52,159 @@ Constraints
 
 Before placement the clock is ideal and nets have no wire load. Resets are not buffered yet, so recovery and removal checks are switched off and only data pins are timed. High-fanout nets that synthesis leaves unbuffered look slower than they will after placement, and long wires look faster.
 
+Buffered estimate
+-----------------
+
+From 9111e25 ``syn/timing.tcl`` times the netlist twice. The first set of reports is the netlist as synthesis leaves it. Then the resizer (``repair_design``) buffers and resizes nets that break the library's slew, capacitance and fanout limits, still with no wire load, and the reports ending in ``_buffered`` and the lines marked ``buffered`` in ``synth_summary.txt`` time that copy. The buffered netlist is not written out. We added this because the L2's reset sweep drives the write ports of every tag macro through a few cells, and that one net hid every logic path of the L2 report. The whole-L1 figures below predate it.
+
 Results
 =======
 
-The L1 default build was last synthesized on fa94b6f, which is the RTL of f143f0e with the bank write queue that looks up without an age search (see Line-sized state). The earlier column is the run on 24c61bd. The later changes to the bank queue's bypass read (3e4de97) and to the store-merge buffer's reads (4087157) were measured unit by unit, not in a whole-L1 run.
+The L1 default build was last synthesized on 4722bee. The earlier column is the run on fa94b6f. Both runs used ``NUM_CORES`` of 2 or 3 and report the netlist as synthesis leaves it, without the buffered estimate.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
-     - 24c61bd
      - fa94b6f
+     - 4722bee
    * - cells
-     - 222,919 (222,807 standard cells and 112 macros)
      - 259,394 (259,282 standard cells and 112 macros)
+     - 245,737 (245,625 standard cells and 112 macros)
    * - flip-flops
-     - 26,742
      - 29,308
+     - 30,231
    * - area
-     - 66,182 µm² (standard cells 28,756 µm², macros 37,426 µm²)
      - 70,080 µm² (standard cells 32,654 µm², macros 37,426 µm²)
+     - 69,823 µm² (standard cells 32,397 µm², macros 37,426 µm²)
    * - macros
      - 96 ``fakeram7_256x32`` (data banks), 16 ``fakeregfile_128x64`` (tag arrays)
      - the same
    * - worst setup slack (WC)
-     - -183 ps
      - +160.8 ps
+     - -320.6 ps
    * - failing setup endpoints (WC)
-     - 290 in 3 groups
      - none
+     - 812 in 8 groups
+   * - total negative slack (WC)
+     - 0
+     - -115,767.5 ps
    * - worst hold slack (BC, ideal clock)
-     - +31 ps
+     - +30.8 ps
      - +30.8 ps
 
-Between the two runs the main pipe gained the drain claim and the ECC repair operation, the replay queue and the eviction buffer grew, and the snoop unit went back to one CD line per AC slot, so the cell count rose although the bank queues and the snoop unit had shrunk in between. The design is well past 40,000 cells, so it cannot be laid out whole in one run (see Layout below).
+Between the two runs the bank queues exported their entries (3e4de97), the store-merge buffer moved to AND-OR reads (4087157), the main pipe's stage-1 reads, tag compare and victim choice moved into ``u_lookup`` (6cf0995), the stride prefetcher was connected (cecb4a2), and the replay queue gained the ordering of loads against younger atomics and CBO_ZERO (2356670, bb0a67d). The total fell by about 13,700 cells, and the replay queue grew by about 7,600. The design is well past 40,000 cells, so it cannot be laid out whole in one run (see Layout below).
 
 Cells by unit
 -------------
+
+Counts include every submodule of the instance and its macros. The main pipe's own top-level logic is flattened into ``dz_l1_cache`` by synthesis, so the top-level row includes it.
 
 .. list-table::
    :header-rows: 1
 
    * - Instance
      - Module
-     - 24c61bd
      - fa94b6f
+     - 4722bee
+     - Flip-flops (4722bee)
    * - ``u_data``
      - ``dz_data_array`` (8 bank write queues, 96 macros)
-     - 60,714
      - 78,166
+     - 61,813
+     - 5,277
    * - ``u_smb``
      - ``dz_smb_buffer``
-     - 42,624
      - 41,310
+     - 34,192
+     - 5,074
    * - ``u_replay``
      - ``dz_pipe_replay``
-     - 22,750
      - 25,451
+     - 33,078
+     - 4,168
    * - ``u_snoop``
      - ``dz_snoop_unit``
-     - 12,822
      - 23,920
+     - 23,920
+     - 4,993
    * - ``u_evict``
      - ``dz_evict_buffer``
-     - 16,949
      - 19,692
-   * - ``u_main``
-     - ``dz_pipe_main``
-     - 14,091
-     - 18,666
+     - 19,228
+     - 2,371
+   * - ``u_main.u_arb``, ``u_main.u_decide``, ``u_main.u_commit``
+     - ``dz_pipe_main`` without its flattened top logic
+     - 18,666 (with it)
+     - 18,282
+     - 1,410
    * - ``u_mshr``
      - ``dz_mshr_file``
-     - 11,972
      - 11,957
+     - 11,864
+     - 1,319
    * - ``u_bypass``
      - ``dz_ace_bypass``
-     - 10,769
      - 10,717
+     - 10,737
+     - 1,630
    * - ``u_ace``
      - ``dz_ace_master``
-     - 5,779
      - 5,777
+     - 6,620
+     - 985
    * - ``u_cache``
-     - ``dz_l1_cache`` (top-level logic only)
-     - 4,853
+     - ``dz_l1_cache`` (top-level logic and the flattened main-pipe logic)
      - 4,826
+     - 4,975
+     - 774
    * - ``u_amo``
      - ``dz_amo_unit``
-     - 4,365
      - 4,348
+     - 4,400
+     - 440
    * - ``u_core_if``
      - ``dz_pipe_core_if``
-     - 5,088
      - 3,877
+     - 3,877
+     - 553
    * - ``u_load``
      - ``dz_pipe_load``
-     - 3,028
      - 3,018
+     - 3,075
+     - 405
    * - ``u_tag_load``, ``u_tag_main``
      - ``dz_tag_array`` (8 macros each)
-     - 2,406 each
      - 2,100 each
+     - 2,100 each
+     - 1 each
+   * - ``u_pf``
+     - ``dz_pf_stride``
+     - not listed
+     - 2,049
+     - 421
    * - ``u_regs``
      - ``dz_apb_regs``
-     - 1,437
      - 1,634
+     - 1,584
+     - 159
    * - ``u_scrub``
      - ``dz_data_scrub``
-     - not listed
      - 925
+     - 932
+     - 100
    * - ``u_maint``
      - ``dz_maint_engine``
-     - 866
      - 910
+     - 911
+     - 150
 
-At fa94b6f the data array holds eight bank queues of 7,168 to 7,177 cells each (57,409 together), 14,783 cells of its own logic and twelve SECDED decoders of 490 cells. Each queue still read a 65-bit word for every way there. From 3e4de97 the queue exports its entries and the per-way slots, and the data array reads the load-pipe words once, after the bank select. Synthesized alone, the data array went from 64,713 to 61,651 cells with these two changes (see Line-sized state).
+The instances are named as in 4722bee. From 0503a70 the MSHR file, eviction buffer, snoop unit, bypass and ACE master sit one level down, under ``u_outer`` (``dz_cache_outer``), with the same logic.
 
 Critical paths
 --------------
 
-Paths are grouped by start and end register with bit indices removed. At fa94b6f every path with less than 500 ps of slack at WC starts at a read-context register of the data array: the main-pipe read way (``u_data/mp_way_q``) or the load-pipe bank (``u_data/lp_bank_q``). One group has less than 250 ps (10% of the period).
+Paths are grouped by start and end register with bit indices removed. At 4722bee eight groups fail, all of them in the main pipe between a stage-1 read and a data-array input of the same cycle.
 
 .. list-table::
    :header-rows: 1
@@ -180,37 +213,37 @@ Paths are grouped by start and end register with bit indices removed. At fa94b6f
      - End
      - Slack (ps)
      - Endpoints
-   * - ``u_data/mp_way_q``
+   * - main tag RAM read data (``u_tag_main``, ``fakeregfile_128x64/rdata_out``)
      - data macro address (``fakeram7_256x32/addr_in``)
-     - +160.8
+     - -320.6
      - 768
    * - ``u_data/mp_way_q``
      - bank queue main-pipe space flag (``main_space_o``)
-     - +267.4
+     - -197.9
      - 8
    * - ``u_data/mp_way_q``
+     - bank queue count, shadow, valid, read-select and age registers
+     - -141.0 to -128.6
+     - 132
+   * - ``u_data/mp_way_q``
      - data macro chip enable (``ce_in``)
-     - +299.4
-     - 96
-   * - ``u_data/mp_way_q``
-     - bank queue registers (lookup slots, valid and shadow bits, pointers, count, age)
-     - +308.3 to +367.7
-     - 472
-   * - ``u_data/mp_way_q``
-     - MSHR free count, load-pipe grant, tag RAM write data
-     - +353.3 to +426.1
-     - 85
+     - -140.9
+     - 12
+   * - main tag RAM read data
+     - data macro chip enable, bank queue load-pipe slot and hit outputs
+     - +16.8 to +63.8
+     - 212
    * - ``u_data/lp_bank_q``
      - replay queue payload and wait registers
-     - +371.0 to +465.2
-     - 1,214
+     - +160.1 to +193.8
+     - about 2,000
 
-The worst path is the main pipe's stage-3 ECC cancel. It leaves the way register, selects the way's RAM output, decodes it (about 860 ps to the double-error flag), cancels the operation in ``u_main.u_commit`` (about 1,320 ps), goes through the stage-2 decision in ``u_main.u_decide`` and the bank arbitration of ``u_data`` (about 1,790 ps), and reaches the address pins of the data macros. Its last net drives twelve macro pins with 431 ps of slew, so placement will buffer it, but the depth from the decode to the next read enable stays. It has less than 10% of the period as margin, and it is the path expected to fail after placement. Moving the cancel off this path needs either a fifth main-pipe stage or a cancel decided from registered information, and that change is not in this RTL. The tag-RAM paths that were worst at 24c61bd now have more than 500 ps of margin.
+The worst path leaves a main tag RAM (218 ps clock to output), checks the tag ECC and compares the tag in ``u_tag_main`` (about 770 ps), runs through the stage-2 lookup and decision in ``u_main.u_decide`` (about 1,930 ps), and then through the bank arbitration and write-queue address select of ``u_data`` to the data macros' address pins. Its last net drives twelve macro pins with no buffer (408 ps, 850 ps of slew), so buffering will recover part of it, but about 1,900 ps of logic stays between the tag RAM and the bank select. The ``mp_way_q`` groups are the stage-3 ECC cancel described at fa94b6f: the main-pipe read word is decoded (about 860 ps), cancels the operation in ``u_main.u_commit``, and goes through ``u_decide`` into the bank queues and the macro enables. Both are fixed in the RTL of the main pipe, not here, and the fixes are tracked in the known issues.
 
 Ports
 -----
 
-No port path is critical. The worst one is combinational from ``apb_req_i`` to ``apb_rsp_o`` in the APB registers, with +494.7 ps of slack at fa94b6f.
+No port path is critical. The worst one is combinational from ``apb_req_i`` to ``apb_rsp_o`` in the APB registers, with +494.8 ps of slack at 4722bee (+494.7 ps at fa94b6f).
 
 Line-sized state
 ================
@@ -351,40 +384,64 @@ The first two groups are one register, the end of the reset sweep, driving the w
 Layout
 ======
 
-A block is laid out whole only up to 40,000 cells. The L1 default build has 259,394 cells at fa94b6f, and even the smallest corner build (``Build=2``: 2 ways, 16 sets, 32-byte lines) synthesized to 132,129 on older RTL, because its arrays become flip-flops and the queue depths do not shrink with it. The L1 is therefore laid out unit by unit at the default build, from the same ``syn/config.mk`` and ``syn/constraint.sdc``. A unit is the top of its own run, and its ``Cfg`` parameter keeps its default, the L1 default build.
+A block is laid out whole only up to 40,000 cells. The L1 default build has 245,737 cells at 4722bee, and even the smallest corner build (``Build=2``: 2 ways, 16 sets, 32-byte lines) synthesized to 132,129 on older RTL, because its arrays become flip-flops and the queue depths do not shrink with it. The L1 is therefore laid out unit by unit at the default build, from the same ``syn/config.mk`` and ``syn/constraint.sdc``. A unit is the top of its own run, and its ``Cfg`` parameter keeps its default, the L1 default build.
 
 ``make pnr`` runs the units in ``PNR_UNITS`` through the flow up to ``PNR_STAGE`` (``finish`` unless given). For example, ``make pnr PNR_UNITS=dz_mshr_file PNR_STAGE=place`` stops one unit after detailed placement, and ``PNR_STAGE=gp`` stops after global placement and times the unit at WC with wires estimated from the placement (``syn/place_timing.tcl``, report ``place_gp_summary.txt``). The input and output delays of the SDC then apply at the unit's ports, which gives each side of a unit boundary 30% of the cycle.
 
+Pins are placed on two layer pairs (M4 and M6 horizontal, M5 and M7 vertical) at one-track spacing (``IO_PLACER_H``, ``IO_PLACER_V`` and ``PLACE_PINS_ARGS`` in ``syn/config.mk``), because the pipes and buffers pass line-wide data through their ports.
+
 Two limits remain:
 
-- Units that take type parameters cannot be the top of a run, because the flow sets only integer parameters. The snoop unit has a wrapper (``dz_snoop_build`` in ``syn/wrap``) and can be named in ``PNR_UNITS``. ``dz_ace_master``, ``dz_ace_bypass``, ``dz_pipe_core_if``, ``dz_amo_unit``, ``dz_maint_engine`` and ``dz_apb_regs`` still need one.
-- ``dz_data_array`` has 61,651 cells with its 96 macros at 3e4de97, of which its eight bank write queues hold about 34,000. It needs splitting (for example, the queues as their own runs) before it fits the 40,000-cell rule, and it is not in ``PNR_UNITS`` yet. ``dz_smb_buffer`` is at 37,460 cells since 4087157, under the line.
+- Units that take type parameters cannot be the top of a run, because the flow sets only integer parameters. The snoop unit (``dz_snoop_build``), the ACE master (``dz_ace_master_build``) and the L2 main pipe (``dz_pipe_l2_main_build``, which takes the L2 file list because its name holds ``_l2_``) have wrappers in ``syn/wrap`` and can be named in ``PNR_UNITS``. ``dz_ace_bypass``, ``dz_pipe_core_if``, ``dz_amo_unit``, ``dz_maint_engine`` and ``dz_apb_regs`` still need one.
+- ``dz_data_array`` has 61,813 cells with its 96 macros at 4722bee, of which its eight bank write queues hold about 33,700. It needs splitting (for example, the queues as their own runs) before it fits the 40,000-cell rule, and it is not in ``PNR_UNITS`` yet. The replay queue (33,078) and the store-merge buffer (34,192) are under the line.
 
 Global placement
 ----------------
 
-The units below were taken through floorplan and global placement with ``make pnr PNR_STAGE=gp`` on the RTL of 4087157, one run at a time with ``NUM_CORES=2``, and timed at WC with wire parasitics estimated from the placement and an ideal clock. Port delays are those of the SDC (30% of the cycle on each side of the unit).
+The units below were taken through floorplan and global placement with ``make pnr PNR_STAGE=gp PNR_UNITS=<unit>`` on the RTL of 0503a70 (the flow files of 9111e25), one run at a time with ``NUM_CORES=3``, and timed at WC with wire parasitics estimated from the placement and an ideal clock. Port delays are those of the SDC (30% of the cycle on each side of the unit). Cells are after synthesis, instances after placement (the floorplan adds port buffers and tap cells). We keep 250 ps (10% of the period) of margin at this stage, because timing repair, clock skew and routing are still to come.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Instances after placement
+     - Cells
+     - Instances
      - Utilization
      - Worst setup slack (WC)
      - Worst path
    * - ``dz_data_bank_queue``
-     - 5,039
+     - 4,206
+     - 5,047
      - 40%
-     - +934.1 ps, no failing endpoint
+     - +1,003.3 ps
      - main-pipe way register to the main-pipe bypass data port (``mp_way_q`` to ``mp_data_o``)
-   * - ``dz_pipe_main``
-     - not finished
-     - 12%
-     - not measured
-     - global placement had not converged when these notes were written (overflow still about 0.6 after 1,850 iterations)
+   * - ``dz_tag_array``
+     - 2,182 (8 macros)
+     - 3,831
+     - 40%
+     - +503.2 ps
+     - RAM read-select register through the tag SECDED check to ``rd_ue_o``
+   * - ``dz_pipe_load``
+     - 3,322
+     - 4,865
+     - 40%
+     - +237.4 ps, under the margin
+     - ``tag_rd_tag_i`` through the stage-2 tag compare to the replay update ``rq_upd_done_o``, combinational
+   * - ``dz_ace_master`` (``dz_ace_master_build``)
+     - 6,573
+     - 7,667
+     - 40%
+     - +217.2 ps, under the margin
+     - ``rack_line_i`` and ``mshr_ar_line_i`` through the RACK-queue line compare to every channel ready (``byp_aw_ready_o``, ``evict_aw_ready_o``, ``mshr_ar_ready_o``), combinational
 
-``dz_pipe_main`` has 5,484 ports, most of them line-wide data, and at 40% utilization the die edge has room for 3,072 pins, so the flow stops at pin placement. Its run uses ``CORE_UTILIZATION=12``, which gives the die the perimeter its pins need. The other units of ``PNR_UNITS`` (store-merge buffer, replay queue, eviction buffer, load pipe, MSHR file, tag array) and the snoop unit were not run on this RTL, for lack of time on a shared machine. The store-merge buffer run was started and stopped during synthesis.
+No endpoint fails in these four runs. The two paths under the margin run from an input port to an output port without a register, so in the whole L1 each one adds to the logic of the units on both sides:
+
+- Load pipe. The stage-2 tag word from the load tag copy is compared and the hit drives the replay-queue update in the same cycle, through nets of 26 to 39 loads. The proposed fix is to drive the replay update from a register (stage 3, or the replay queue's input), which moves the replay registration window by a cycle.
+- ACE master. A request's line and the line of the RACK being pushed in main-pipe stage 3 are compared with the RACK queue, and the result gates every channel's ready. The proposed fix is to compare requests against the queue's registered entries only and register a pushed line before it joins the compare, since a new read of a line cannot be presented in the cycle its install pushes the RACK, or to compute the hazard a cycle ahead from the requester's registered line.
+
+The main pipe was synthesized alone (``make synth SYNTH_TOP=dz_pipe_main``) on 4b67080, a branch commit that takes the stage-3 ECC cancel off the data read request. It has 17,692 cells and fails by 273.1 ps at WC without wires, with 11 endpoints in 3 groups. All three run from ``tag_rd_tag_i`` through the stage-2 tag compare, the PLRU victim choice and the decision to the data read request (``data_rd_bank_mask_o``, ``data_rd_en_o``, ``data_rd_way_o``), about 1,270 ps of logic between the ports. This is the unit share of the whole-L1 group from the main tag RAM to the data macro address above. The proposed fix is to make the stage-2 data read independent of the compare. Each data macro holds one way of one bank, so stage 2 can read the set in every way of the banks the operation type may need, with the enable and bank mask from registered stage-1 information, and select the way in stage 3 from the registered hit or victim way. The load pipe already claims a bank in all ways, so no bank conflict is added, at up to four times the main-pipe read energy.
+
+The remaining units of the list (``dz_mshr_file``, ``dz_evict_buffer``, ``dz_snoop_unit``, ``dz_pipe_replay``, ``dz_smb_buffer``, ``dz_pipe_main`` and the L2 main pipe) were not placed on this RTL. The run of the MSHR file was stopped during its synthesis to free the machine for a whole-L1 synthesis. On 4087157 ``dz_pipe_main`` (5,484 ports) did not fit its pins on M4 and M5 at 40% utilization, and at 12% its global placement had not converged (overflow still about 0.6 after 1,850 iterations). It has not been run with pins on two layer pairs.
 
 No unit has been routed on this RTL. Global placement does not buffer the clock or the resets and does not repair long wires, so these figures are an estimate before timing repair.
 

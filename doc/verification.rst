@@ -28,10 +28,10 @@ Unit testbenches
      - random traffic against reference tables, injected single and double errors, bypass, aging and bank stealing, at the L1 and L2 builds
    * - ``dv/unit/mshr``, ``dv/unit/evict``, ``dv/unit/pf``
      - MSHR file and fill assembly, eviction buffer, prefetcher
-     - random R timing with interleaving and errors at 1 to 16 beats per line, AW/W/B backpressure with snoop updates before and after commit, stride detection
+     - random R timing with interleaving and errors at 1 to 16 beats per line, AW/W/B backpressure with snoop updates before and after commit, the snoop hold of an entry that has waited (with the snoop queue modelled), stride detection
    * - ``dv/unit/ace``, ``dv/unit/snoop``
      - ACE master, bypass, snoop unit
-     - ID steering, RACK and WACK order, AR hold on a pending RACK, ordering per ordering ID and exclusives, CR and CD order with retries and DVM
+     - ID steering, RACK and WACK order, AR hold on a pending RACK, ordering per ordering ID and exclusives, CR and CD order with retries and DVM, snoops held for a line kept out of the main pipe
    * - ``dv/unit/pipe``, ``dv/unit/smb``, ``dv/unit/amo``
      - replay queue, store-merge buffer, AMO ALU
      - wake-up rules (a wake-up registered in the cycle of its event, one waiter per free MSHR, a wake-up passed on), byte-exact store merging and forwarding, AMO results against a reference

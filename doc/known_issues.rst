@@ -13,6 +13,10 @@ Failing tests
 
    * - Test
      - Reason
+   * - ``top_long_errors_s12005``
+     - a seed of the longer runs outside CI, failing on the RTL of 07106b2. With R and B errors on and prefetching enabled, a load of core 3 (cycle 49,825) returns the value of an older store of its own core and misses core 3's store to the same bytes issued at cycle 46,852, which precedes it in program order. No failed fill of the line was seen by the model in between. On 4722bee the same seed failed instead on a failed NC SC taken as not performed, which the model has since corrected, and on a ReadUnique snoop answered with PassDirty for a line the monitor held clean, which did not recur on 07106b2. Not yet traced
+   * - ``top_b2_long_errors_s22005``
+     - a seed of the longer runs outside CI, on the RTL of 4722bee (not rerun on later RTL). With R and B errors on, an AMO_MINU of core 1 (cycle 48,994) returns the value of an older store of its own core to the same bytes and misses core 1's store issued at cycle 48,550, which precedes it in program order. Two more loads return values older than their core already wrote or saw. No failed fill of the line was seen by the model in between. Not yet traced
    * - ``l2tb_snoop_idle_b1``
      - a snoop to a line that is dirty in the L2 and in no L1 (after a PutDirty) is answered 9 cycles after AC against 8, for every snoop type. Lines held clean by the L2 alone, or by an L1, are answered within 8. The PutDirty that sets the case up is still in main-pipe stage 1 or 2 at the AC handshake, and the snoop's early probes are held back from any line with an operation in those stages, so they leave a cycle later from the probe table. Letting early probes pass a Put gave 8 cycles in this test, but random runs at build 5 (seeds 502 and 503) then stopped on a second ACE transaction to one line, so that change was taken back
    * - ``l2tb_snoop_busy_b1``
@@ -47,18 +51,18 @@ Not built or not measured
 - L2 poisoned states: a repair that finds an uncorrectable word in a SharedDirty line poisons it as ``DZ_STATE_PD``, the state of a line held Unique, because the L2 main pipe does not use the Shared poisoned state ``DZ_STATE_PS`` yet. Snoops of such a line answer with WasUnique set.
 - L2 Puts and probe answers that miss are dropped, also when the set has an uncorrectable tag entry that may hold their line. Reads of a poisoned line post a repair that finds nothing to do.
 - L2 acquires: the ``DZ_ERR_ECC`` answer for a set whose ways are all poisoned is tested by ``l2tb_ecc_set_poisoned_b1``. The acquire queue's wake-ups are checked by the unit tests ``l2_replay_*`` only, because the L2 tests keep one acquire per L1 in flight and never run out of MSHRs or ways.
-- L1 prefetcher: the shipped random test with prefetching on (``feat_pf_random``) uses the random mix of ``random`` only, and no test counts the prefetches that a random run issues. In the short random pool a stride rarely points at a line the test uses, so that run mainly checks that prefetching does no harm. The long tests place a run of consecutive lines in one page, where strides repeat. We ran the build-0 random and long tests of ``tests.list`` on a copy of the RTL whose CTRL reset value sets PF_EN. Every random test passed, and so did ``long_mix`` (seed 1001), ``long_atomics``, ``long_cbo``, ``long_busy``, ``long_errors`` and ``long_reset``. ``long_mix`` (seed 1002) and ``long_phantom`` failed as they do without prefetching. ``long_nc`` (seed 1005) failed with a load that returned a byte newer than a later load of the same core saw, the class of the ``top_long_mix_b`` failure, on a line in a page with two pool lines, where no stride repeats and nothing is prefetched. It passed with prefetching off before the last merge of main and has not been traced. Prefetches are dropped, never retried, and nothing measures how many are dropped.
+- L1 prefetcher: the shipped random test with prefetching on (``feat_pf_random``) uses the random mix of ``random`` only, and no test counts the prefetches that a random run issues. In the short random pool a stride rarely points at a line the test uses, so that run mainly checks that prefetching does no harm. The long tests place a run of consecutive lines in one page, where strides repeat. We ran the build-0 random and long tests of ``tests.list`` on a copy of the RTL whose CTRL reset value sets PF_EN. Every random test passed, and so did ``long_mix`` (seed 1001), ``long_atomics``, ``long_cbo``, ``long_busy``, ``long_errors`` and ``long_reset``. ``long_mix`` (seed 1002) and ``long_phantom`` failed then as they did without prefetching, and both pass with ``+pf_en`` on the RTL with the fresh-fill hold. ``long_nc`` (seed 1005) failed then with a load that returned a byte newer than a later load of the same core saw, on a line in a page with two pool lines, where no stride repeats and nothing is prefetched. With the ``+pf_en`` plusarg, which sets PF_EN from the testbench, ``long_nc`` passes at build 0 with seed 1005 on the RTL of 4722bee and later, and with seed 1015 on the RTL with the fresh-fill hold in victim choice. The seed-1005 run is in the suite as ``top_long_nc_pf``. The cause of the earlier failure was not traced, so it may only have moved out of these seeds. Prefetches are dropped, never retried, and nothing measures how many are dropped.
 - L1: a store-merge entry that covers the whole line is drained by ReadUnique or CleanUnique and a read-modify-write, not by MakeUnique as the specification's table of issued transactions states (only CBO_ZERO uses MakeUnique).
 - L1 core port: an LR waits for every CBO and fence taken before it, not only for a CBO_ZERO of its line, and a load taken in the same cycle as an AMO or SC waits for the whole atomic. Both cost cycles only; neither is measured.
 - L1 load order: a CBO_ZERO whose line has an older load waiting in the replay queue is retried through the main pipe until that load is answered, which spends a maintenance slot of the main pipe every few cycles for as long as the load's miss takes. An LR, AMO or SC waits before it starts, and a new load of a core word that an older load waits for joins the replay queue behind it. These cost cycles only and are not measured, apart from ``top_ldst_rate`` and ``top_stream``, which still meet their targets at build 0.
 - L1 eviction: the hold of later snoops for an eviction entry that has waited 16 cycles (specification, Snoops) is tested by the eviction-buffer and snoop-unit unit tests, each with the other unit modelled. No top-level test sends a stream of snoops to one line under an eviction, and the proofs of the two units were not extended to the hold. The L2 wires no hold, so there a stream of snoops to one line still delays its write without a stated bound.
+- L1 CBO_ZERO: a CBO_ZERO that misses allocates its own MakeUnique MSHR, whose install writes the zeros and UniqueDirty, and the maintenance engine then sends the CBO through the main pipe a second time before it answers. If the line leaves between the install and that second pass, the second pass makes the line Unique again and writes the zeros again, after the writes of whoever took the line. On the RTL before the fresh-fill hold, ``top_b4_long_mix`` (seed 4001) failed this way at cycle 72,812 (a ReadUnique of core 1 took the zeroed line for an AMO, which read the first zeros, the second pass took the line back with MakeUnique and zeroed it again, and core 1's later load returned the second zeros). A line that leaves in that window every time sends the CBO round for ever, which fits the hang listed for this test before (that hang was not rerun). The fresh-fill hold keeps the line from being a victim in the window, and the test passes with seeds 4001, 4011 and 4012, but a snoop can still take the line there. Answering the CBO at its own install would close it and is not built.
 - L1 wake-ups: the atomics unit, the maintenance engine and the replay queue take an MSHR or eviction completion of the last three cycles as the completion they were told to wait for. When the index was freed and reused within those cycles, the waiter retries once too early and then waits again. The maintenance engine excludes an eviction entry that its own CBO allocated, because there a wrong wake-up answered the CBO before its write.
 - Second review S2 in the L2 top: the probe table's reprobe of a grant made after an early probe is unit-tested, and ``l2tb_s2_grant_after_probe_b1`` sends invalidating snoops 0 to 15 cycles after an L1's request of a line the L2 holds, and counts the grants whose first beat falls between the AC handshake and the CR (6 of 16 in the last run). The inclusion checks then cover the reprobe. The probe table's unit test runs the early-probe mode without the stage-4 answer, which only the L2 tests reach.
 - Second review S3: a fill answered with PassDirty and an error installs the line poisoned (``top_m_poisoned_fill_store``, unit test ``mshr_*``), and ``feat_flush_poison`` flushes and cleans a poisoned line. The ACE checker learns that a line is poisoned only from such a fill or from a snoop answer with Error that keeps a dirty line, because poisoning itself is not seen at the ports. A Unique line that may be dirty and answers with Error and keeps its copy stays only possibly dirty in the checker, because a clean line with an uncorrectable word answers the same bits.
 - ECC repairs in the L1 main pipe (the repair and scrub operation, tag repair from the other copy, poisoned ways, cancelled accesses and the error events) have no unit test of their own. They are checked at the top level by the ECC feature tests.
 - A main-pipe access that reads an uncorrectable word is cancelled in stage 3 from the decoded data, and a repair's tag write and corrected-line write are chosen there too. This puts the data-RAM read and SECDED decode in front of the next main-pipe read enable and the data macro address. In ``make synth`` of fa94b6f it is the worst path, +160.8 ps at the slow corner without wires, less than the 10% of the period we keep as margin after synthesis (``doc/timing.rst``), and we expect it to fail after placement. Moving the cancel one stage later needs a fifth main-pipe stage: the same-set interlock must then cover stage 3, stage-4 tag writes must be bypassed to stage 1, and MSHR and eviction-entry allocations must all move to stage 4 so that the MSHR file still takes one command a cycle, which adds a cycle to the MSHR retirement bound and to the snoop answer. Reading all ways of the line in stage 1 instead would take the decode and the compare off those paths without a new stage, at the cost of four times the main-pipe read energy and a bank write-queue lookup of every way. Neither is built.
 - A load whose word is uncorrectable in a line that is not poisoned replays until its repair has run. The repair goes ahead of every main-pipe source except fill installs, but the specification gives no bound for that wait.
-- A posted store dropped on a poisoned way or set is logged as POISON but is not reported to the next fence.
 - The L2 has no poisoned Shared state. A fill answered with PassDirty, IsShared and an error installs the line poisoned Unique there, and only an L1 repair keeps the Shared attribute of a line it poisons.
 - The top-level monitor accepts, for any snoop whose CR follows an AW of its line, an answer from the line as it was before that write, without checking that the snoop came before AWVALID. With R errors on, stores that a failed fill may have dropped are counted as possibly dropped, which weakens the load checks of those runs. The store-merge-buffer-full and replay-queue-full cover points are read from a held-off store or load channel, which stands in for them.
 - ECC at the top level: errors are injected by a testbench backdoor into the behavioral SRAM models (see the verification notes). The random ECC tests cannot tell which injected flips a hit consumed, so they check that no error is returned as good data and count the reports per set, not per flip.
@@ -68,9 +72,9 @@ Not built or not measured
 - Synthesis: the L2 default build synthesizes (345,939 cells on 9a83027) but fails 2.5 ns before placement, worst setup slack -2,810.9 ps at WC (``doc/timing.rst``). Most of it is the unbuffered reset-sweep net to the tag macros, but an MSHR valid bit through the main pipe's arbitration, commit and snoop answer into the snoop line buffers fails by 72.8 ps in logic alone.
 - Layout: ``make pnr`` has not been run to completion for any block. The L1 default is about 259,000 cells, past the 40,000 at which units are laid out one by one. On the RTL of 4087157 only the bank write queue (+934 ps) and the main pipe were taken to global placement (``doc/timing.rst``), and the main pipe needs 12% utilization for its 5,484 pins. The MSHR file was routed earlier with no router DRC violations, but its post-route timing was not reported. Units that take type parameters need build wrappers before the flow can take them, and the data array (about 62,000 cells) must be split first.
 - CI time: one ``.ci/run`` in a fresh clone with an empty HOME took 22 minutes 16 seconds of wall clock on the 8-core development machine, with one hand-run mutant check beside it for its first ten minutes (lint, elab and formal about 5 minutes, then the mutants beside the tests, the tests 17 minutes). A machine with fewer cores takes longer in proportion.
-- Line and branch coverage has not been measured (``make coverage`` was not run), so the 90% coverage aim of the sign-off rules is not shown, and ``.ci/run`` does not run it. Mutant rows 6, 11 and 19 are held out of CI for want of a test that catches them (``doc/mutants.rst``). The draw put no row on the scrubber (``dz_data_scrub``), so it has no mutant row.
-- The RACK bound of the specification (RACK and WACK) is asserted in the ACE master of every L1 simulation, from the ports' handshakes, but the testbench's ACE checker does not check it yet. The bound holds only while the bank write queues take fill words and MakeUnique installs within a few cycles. A queue drains only in cycles in which the main pipe does not claim its bank, and main-pipe writes win the queue over fill words, so an unbroken run of main-pipe reads, or of main-pipe writes to one bank, could hold a fill back past the bound. No run has shown it (the worst RACK seen in the build-0 ``random_busy``, ``long_busy`` and ``long_mix`` runs, measured with a temporary counter, came 11 cycles after the last R handshake), and the assertion would stop such a run.
-- The replay queue's same-word load order (a load waits for older loads of its core word) is checked at the top level only. The unit test and the proof harness give their requests different words or four words at random, and neither asserts the order itself.
+- Line and branch coverage was measured once, at build 0 on the L1 (91.1% of lines, 97.0% of branches, ``verification.rst``), not at the corner builds and not for the L2, and ``.ci/run`` does not run it. Verilator counts no points on continuous assignments, so the figure covers procedural code only, and toggle coverage was not measured. Mutant rows 6, 11 and 19 are held out of CI for want of a test that catches them (``doc/mutants.rst``). The draw put no row on the scrubber (``dz_data_scrub``), so it has no mutant row.
+- The RACK bound of the specification (RACK and WACK) is asserted in the ACE master of every L1 simulation, from the ports' handshakes, and the testbench's ACE checker holds every read of an L1 to it in every top-level test. It stands in at the ports for the MSHR retirement bound of the pipeline model (4 cycles), which is far tighter and is asserted only in the MSHR file, so a retirement a few cycles late is not caught at the ports. The bound holds only while the bank write queues take fill words and MakeUnique installs within a few cycles.
+- The replay queue's same-word load order (a load waits for older loads of its core word) is asserted by the queue itself in simulation, which the unit test ``pipe_replay`` (one case of three loads of one word) and every top-level test run. The proof harness does not check it, because the assertion keeps an allocation counter that only simulation can afford.
 - The L1 and L2 tops repeat large wiring blocks (the instantiation of the shared units), and the L2 main pipe (``dz_pipe_l2_main_lookup.sv``) repeats parts of the lookup of the L1 main pipe. A shared unit-wiring layer would remove most of it.
 - The L2 rumur model has one line, so the design-review case R7 (releases stuck behind acquires of other lines) is not model-checked, and it has no errors, reset, CBOs or uncached accesses (``doc/protocol_model.rst``).
 - The L2 testbench judges inclusion from the ports only. A clean line can leave an L2 without an ACE transaction, so an L1 that keeps a line its L2 dropped silently is seen only at the next snoop, writeback or grant of that line. It drives no DVM messages. Only the ECC and flush tests drive APB, and the random tests inject no array errors. The ECC tests find a line's way by matching its latest data in the data RAMs, and they take the data bits of each 72-bit code word to be its low 64 bits.

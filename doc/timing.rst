@@ -240,6 +240,29 @@ Paths are grouped by start and end register with bit indices removed. At 4722bee
 
 The worst path leaves a main tag RAM (218 ps clock to output), checks the tag ECC and compares the tag in ``u_tag_main`` (about 770 ps), runs through the stage-2 lookup and decision in ``u_main.u_decide`` (about 1,930 ps), and then through the bank arbitration and write-queue address select of ``u_data`` to the data macros' address pins. Its last net drives twelve macro pins with no buffer (408 ps, 850 ps of slew), so buffering will recover part of it, but about 1,900 ps of logic stays between the tag RAM and the bank select. The ``mp_way_q`` groups are the stage-3 ECC cancel described at fa94b6f: the main-pipe read word is decoded (about 860 ps), cancels the operation in ``u_main.u_commit``, and goes through ``u_decide`` into the bank queues and the macro enables. Both are fixed in the RTL of the main pipe, not here, and the fixes are tracked in the known issues.
 
+With the stage-3 cancel change
+------------------------------
+
+``make synth`` was run again on 952d2b7, the main-pipe change that keeps the stage-3 data check off the stage-2 decision and the RAM enables, merged with the RTL of 0503a70. It maps to 245,917 cells and 30,235 flip-flops, and it is the first whole-L1 run with the buffered estimate (31 drivers resized, no buffer added).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - As synthesized
+     - Buffered estimate
+   * - worst setup slack (WC)
+     - -363.9 ps
+     - -185.5 ps
+   * - failing setup endpoints (WC)
+     - 980 in 4 groups
+     - 980 in 4 groups
+   * - worst hold slack (BC, ideal clock)
+     - +30.8 ps
+     - +30.8 ps
+
+All four failing groups start at the main tag RAM read data and end in the data array: the macro address (-363.9 ps, 768 endpoints), the bank queues' load-pipe slot and hit outputs (-54.1 and -29.3 ps) and the macro chip enable (-29.0 ps). The stage-3 cancel no longer fails. Its worst paths run from ``u_data/mp_way_q`` through the decode and ``u_main.u_commit`` to the MSHR free count (+226.7 ps) and to the write data of both tag copies through the tag encoder (+243.8 ps), both under the 250 ps margin.
+
 Ports
 -----
 
@@ -257,10 +280,14 @@ Line-sized state is kept in flip-flops only where it is read in parallel. Every 
      - Before
      - After
      - RTL (before, after)
-   * - ``dz_snoop_unit`` (three line buffers, since returned to one per slot)
+   * - ``dz_snoop_unit`` (three line buffers, first attempt)
      - 27,177 cells, 4,910 flops
      - 12,859 cells, 2,377 flops
      - 566a9bb, a0c1265
+   * - ``dz_snoop_unit`` (three line buffers, ``Lines = min(Slots, 3)``)
+     - 24,374 cells, 4,993 flops
+     - 13,012 cells, 2,420 flops
+     - 3bda398, 4043ea7 (snoop RTL of 2106ea8)
    * - ``dz_data_bank_queue`` (one of eight, shifting entries to one-hot pointers)
      - 8,541 cells, 628 flops
      - 5,540 cells, 671 flops
@@ -282,7 +309,7 @@ Line-sized state is kept in flip-flops only where it is read in parallel. Every 
      - not changed
      - e85d3bc
 
-The snoop unit keeps one line of CD data per AC slot, eight lines at the L1 default. With three line buffers taken at dispatch it is about 14,000 cells smaller, but the RTL still has one buffer per slot (``Lines = Slots``), so that saving is not in it (see the known issues).
+From 2106ea8 the snoop unit keeps three lines of CD data (``Lines = min(Slots, 3)``), taken at dispatch, instead of one per AC slot (eight at the L1 default). An earlier version with three buffers (a0c1265) had been returned to one line per slot. The three-buffer unit met 2.5 ns alone with +1,240.4 ps of setup slack at WC and +35.4 ps of hold at BC (``make synth SYNTH_TOP=dz_snoop_build``, 4043ea7).
 
 Each bank write queue holds eight entries of set, way, one 64-bit word and its poison bit, and it is looked up by the load pipe for every way of one set and by the main pipe for one way. Entries stay where they were pushed under one-hot read and write pointers, so a drain only rotates the read pointer and the head is an AND-OR of the entries. A push marks every older entry of its set and way as shadowed, so each set and way has at most one live entry and a lookup is a set compare per entry, a way decode and an OR, with no youngest-entry search. The lookup registers hold a 3-bit slot per way. The queue exports its entries and these slots, and the data array picks the load-pipe bank first and then reads one word per way, so the per-way multiplexers exist once and not once per bank. The main pipe's word is still read inside each queue. At build 6 (16 ways, 128-bit banks) the queues were also the largest part of the simulation model, and with these changes the C++ that Verilator generates for the top-level testbench at build 6 went from 75 MB to 45 MB.
 
@@ -379,7 +406,7 @@ L2 default build
      - -59.7
      - 7
 
-The first two groups are one register, the end of the reset sweep, driving the write data and address of 144 macros through a handful of cells with no buffering, because synthesis does not buffer high fanout. They are expected to close when placement buffers the net, which has not been run. The other two are logic: an MSHR valid bit goes through the MSHR install arbiter, the main pipe's arbitration and stage-3 commit and its snoop answer into the snoop unit's line buffers, about 55 cells in one cycle. That path has to be cut in the RTL.
+The first two groups are one register, the end of the reset sweep, driving the write data and address of 144 macros through a handful of cells with no buffering, because synthesis does not buffer high fanout. They are expected to close when the net is buffered, and the buffered estimate of ``syn/timing.tcl`` (from 9111e25) reports the netlist that way, but the L2 has not been synthesized again since. The other two groups are logic: an MSHR valid bit goes through the MSHR install arbiter, the main pipe's arbitration and stage-3 commit and its snoop answer into the snoop unit's line buffers, about 55 cells in one cycle. A stage-3 output should not depend on a stage-0 input in the same cycle, so the dependency has to be cut in the main pipe's RTL. Registering the snoop answer instead would add a cycle to the snoop response, which the L2 snoop target cannot spare. No L2 synthesis after 9a83027 has been run, so these groups are not measured on the present RTL.
 
 Layout
 ======

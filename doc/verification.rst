@@ -200,7 +200,7 @@ Seeds beyond the suite's are run by hand on the same tests with more operations,
    * - 2
      - 4722bee
      - mix 22001 (20,000 pf), atomics 22002 (20,000), cbo 22003 (20,000 pf), busy 22004 (20,000), errors 22005 (20,000 pf)
-     - failed: errors 22005 (``top_b2_long_errors_s22005``); the others passed
+     - failed: errors 22005 (now ``top_b2_long_errors_s22005``, which passes on the RTL of 07106b2 with the fresh-fill hold in victim choice); the others passed
    * - 4
      - 4722bee
      - mix 42001 (20,000 pf), atomics 42002 (20,000), cbo 42003 (20,000 pf)

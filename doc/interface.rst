@@ -514,6 +514,8 @@ Where snoops meet local requests
 
 A WriteBack, WriteClean or Evict of a line is not issued on AW while a snoop of that line is waiting for its CR handshake. The CR of a snoop answered from the line, or from its eviction entry, therefore reaches the interconnect before the write.
 
+In the L1 a stream of snoops to one line cannot hold its write back without bound. Once snoops of its line have kept an eviction entry from AWVALID for 16 cycles, every snoop of that line whose AC handshake comes later is held in the snoop queue until the entry has raised AWVALID, and the write no longer waits for it. The write then waits only for the snoops of its line that were queued before, at most ``snoop_entries``, and for their CR handshakes. A held snoop is then answered as one that meets an eviction entry with AWVALID raised, after the B, and its CR, like every CR, leaves in AC order. This is the one case in which an AW of a line is issued while a snoop of that line waits for its CR handshake, and its CR then reports the line as it is after the write. One line is held at a time, so an entry whose line is not held waits for the entries held before it. The L2 does not hold snoops.
+
 A snoop never waits for data of this cache's own outstanding reads, so no cycle of waits forms through the interconnect.
 
 Requirements on the interconnect
@@ -591,7 +593,7 @@ Accesses that meet an error:
 
 A poisoned line stays resident and is never chosen as a victim. Every load, atomic and SC to it is answered with ``DZ_ERR_ECC``, a CBO clean, flush or invalidate of it returns ``DZ_ERR_ECC``, and the whole-cache flush leaves it in place. Each of these accesses logs POISON. A posted store drained into it writes its bytes, but a partly written 64-bit word stays uncorrectable, and the drain logs POISON. A snoop answers as the snoop table gives and logs POISON. Only CBO_ZERO, which writes the whole line, makes it good again.
 
-A way whose tag was lost in both copies is never a victim and never hits. Any access that misses in its set is answered with ``DZ_ERR_ECC`` (a posted store is dropped) and logs POISON, because the lost line may have been the one requested, and dirty. Either form of the whole-cache flush frees such a way and logs POISON. A set whose ways are all poisoned answers an access that misses in it the same way instead of making it wait.
+A way whose tag was lost in both copies is never a victim and never hits. Any access that misses in its set is answered with ``DZ_ERR_ECC`` and logs POISON, because the lost line may have been the one requested, and dirty. A posted store that misses there is dropped, and the next fence or release atomic returns ``DZ_ERR_BUS`` for it as for any failed posted store. Either form of the whole-cache flush frees such a way and logs POISON. A set whose ways are all poisoned answers an access that misses in it the same way instead of making it wait.
 
 Bus errors:
 
@@ -756,7 +758,7 @@ Ordering where requests meet
    * - Two loads to one address
      - their responses may come in any order. A later load never returns an older value of the address than an earlier load of the same core returned
    * - Store merged into a pending ReadShared
-     - the line is made Unique (CleanUnique after a Shared fill, or ReadUnique if the copy was lost) before the store is performed
+     - the line is made Unique (CleanUnique after a Shared fill, or ReadUnique if the copy was lost) before the store is performed. The CleanUnique is issued by the MSHR of the ReadShared, with its ARID, and that MSHR is not freed in between, so a miss that waits for a free MSHR does not take it
    * - Secondary miss to a pending line
      - merged into the line's MSHR. A load waits for the fill, and a store waits in the store-merge buffer
    * - Misses when every MSHR is busy

@@ -338,16 +338,17 @@ Non-cacheable and device accesses
 
 NC and device accesses bypass the arrays as ReadNoSnoop and WriteNoSnoop, one transfer of the request's size. An access wider than the ACE data bus is issued as consecutive transfers of the bus width on the same ID, in ascending address order, with full strobes. Its response carries ``DZ_ERR_BUS`` if any transfer failed, and every failed transfer is logged with its own address. Requests with the same ordering ID use the same AXI ID and are performed in order: a read after a write with the same ordering ID, or a write after a read, waits for the earlier one's response. Requests with different ordering IDs are not ordered. LR and SC to NC or device memory use ARLOCK and AWLOCK, and EXOKAY means success (an SC answered OKAY failed). An SC whose B carries SLVERR or DECERR is answered with ``DZ_ERR_BUS`` and result 1. AXI does not say whether a write answered with an error has changed memory, so such an SC may have written its data, and software must not take the result as a failure that left memory unchanged. A plain NC or device store is posted like a cacheable one.
 
-Prefetcher (L1)
-===============
+Prefetcher
+==========
 
-The L1 has a stride prefetcher, switched on by PF_EN and set by PF_CTRL. It is trained on demand misses: a load that finds its line pending, and a load, store or atomic that allocates an MSHR or merges a store into a pending one. A stream covers one 4 KiB page. When a miss repeats its stream's stride, the prefetcher requests DEGREE lines, the first DISTANCE strides ahead of the miss (DISTANCE lines for a unit stride), and none beyond the page.
+The L1 and the L2 have a stride prefetcher, switched on by PF_EN and set by PF_CTRL. It is trained on demand misses. In the L1 these are a load that finds its line pending, and a load, store or atomic that allocates an MSHR or merges a store into a pending one. In the L2 they are a GetShared or GetUnique that allocates an MSHR or finds its line pending in one. A stream covers one 4 KiB page. When a miss repeats its stream's stride, the prefetcher requests DEGREE lines, the first DISTANCE strides ahead of the miss (DISTANCE lines for a unit stride), and none beyond the page.
 
-- A prefetch reads a line that is neither present nor pending (in an MSHR or the eviction buffer) with ReadShared, and the line is installed like a load miss.
+- A prefetch reads a line that is neither present nor pending (in an MSHR or the eviction buffer) with ReadShared, and the line is installed like a load miss. In the L2 it is installed with no L1 in the directory, in the state that RRESP gives.
 - A prefetch takes a free MSHR only while more than max(1, ``mshrs`` / 4) MSHRs are free. That many are left for demand misses.
 - A prefetch that cannot proceed is dropped and not retried: the line is present or pending, a store to it waits in the store-merge buffer, the MSHR rule above forbids it, no way of the set is free, the eviction buffer is full, a CMO of the line is open, or the set holds a poisoned way or an uncorrectable tag.
-- Prefetches enter the main pipe below maintenance and above PLRU touches and scrubs.
-- A prefetch never changes what a load returns. The line is read coherently, and loads see it like any other filled line.
+- In the L2 a prefetch is also dropped when a probe job of its line is open, when a CBO of its line is open, when the set holds a way whose tag was lost, and when its victim is present in an L1, because a prefetch never probes the L1s.
+- In the L1, prefetches enter the main pipe below maintenance and above PLRU touches and scrubs. In the L2 they enter below the whole-cache flush and above the timed scrub.
+- A prefetch never changes what a load or an acquire returns. The line is read coherently, and loads and acquires see it like any other filled line. An acquire of a line whose prefetch is pending waits for its fill.
 
 ACE master port
 ===============

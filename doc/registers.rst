@@ -3,7 +3,7 @@ The registers sit on a 32-bit APB4 slave with a 12-bit address space, clocked by
 Register map
 ------------
 
-The L1 and the L2 share the map, except that the L2 has no LR/SC and no prefetcher. In the L2, PF_CTRL and LR_WINDOW are not in the map (an access completes with PSLVERR), and CTRL.PF_EN reads as zero and ignores writes.
+The L1 and the L2 share the map, except that the L2 has no LR/SC. In the L2, LR_WINDOW is not in the map (an access completes with PSLVERR).
 
 .. list-table::
    :header-rows: 1
@@ -99,7 +99,7 @@ Control and status
    * - 1
      - PF_EN
      - 0
-     - prefetcher issues requests (L1 only, reserved in the L2)
+     - the stride prefetcher issues requests
    * - 2
      - SCRUB_EN
      - 0

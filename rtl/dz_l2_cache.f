@@ -32,6 +32,7 @@ rtl/ace/dz_ace_master.sv
 rtl/ace/dz_ace_bypass.sv
 rtl/snoop/dz_snoop_unit.sv
 rtl/apb/dz_apb_regs.sv
+rtl/pf/dz_pf_stride.sv
 rtl/inner/dz_inner_dir.sv
 rtl/inner/dz_inner_port.sv
 rtl/inner/dz_inner_release.sv

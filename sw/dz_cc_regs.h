@@ -12,8 +12,8 @@
 #define DZ_CC_ERR_TYPE        0x020u
 #define DZ_CC_CE_COUNT        0x024u
 #define DZ_CC_SCRUB_INTERVAL  0x028u
-/* L1 only: the L2 map has no PF_CTRL, LR_WINDOW or CTRL.PF_EN */
 #define DZ_CC_PF_CTRL         0x02Cu
+/* L1 only: the L2 map has no LR_WINDOW */
 #define DZ_CC_LR_WINDOW       0x030u
 #define DZ_CC_CONFIG0         0x040u
 #define DZ_CC_CONFIG1         0x044u

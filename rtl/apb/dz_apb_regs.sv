@@ -64,9 +64,8 @@ module dz_apb_regs #(
   localparam int unsigned NumClasses = 8;
 
   // REGISTERS OF THE VARIANT
-  // The L2 has no LR/SC and no prefetcher, so LR_WINDOW, PF_CTRL and CTRL.PF_EN are not in its map
+  // The L2 has no LR/SC, so LR_WINDOW is not in its map
   localparam bit HasLrWindow = (Cfg.variant == dz_pkg::DZ_VARIANT_L1);
-  localparam bit HasPrefetch = (Cfg.variant == dz_pkg::DZ_VARIANT_L1);
 
   // RESET VALUES
   localparam logic [NumClasses-1:0] IrqEnableReset = NumClasses'(
@@ -119,9 +118,9 @@ module dz_apb_regs #(
   always_comb begin
     unique case (apb_req_i.paddr)
       AddrCtrl, AddrStatus, AddrFlush, AddrErrStatus, AddrErrAddrLo, AddrErrAddrHi,
-      AddrErrSyndrome, AddrErrType, AddrCeCount, AddrScrubInterval, AddrConfig0, AddrConfig1:
+      AddrErrSyndrome, AddrErrType, AddrCeCount, AddrScrubInterval, AddrPfCtrl, AddrConfig0,
+      AddrConfig1:
       mapped = 1'b1;
-      AddrPfCtrl: mapped = HasPrefetch;
       AddrLrWindow: mapped = HasLrWindow;
       default: mapped = 1'b0;
     endcase
@@ -152,7 +151,7 @@ module dz_apb_regs #(
   localparam int unsigned CtrlEvictEn = 4;
   localparam int unsigned CtrlIrqEnLsb = 8;
 
-  localparam logic [31:0] CtrlWritable = HasPrefetch ? 32'h0000_FF1E : 32'h0000_FF1C;
+  localparam logic [31:0] CtrlWritable = 32'h0000_FF1E;
   localparam logic [31:0] CtrlReset = (32'(IrqEnableReset) << CtrlIrqEnLsb) |
                                       (32'd1 << CtrlEccCorrEn) | (32'd1 << CtrlEvictEn);
 

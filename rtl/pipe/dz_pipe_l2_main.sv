@@ -21,6 +21,7 @@ module dz_pipe_l2_main #(
     localparam int unsigned     DirBits      = Cfg.inner_ports + 1,
     localparam int unsigned     Mshrs        = Cfg.mshrs,
     localparam int unsigned     MshrBits     = dz_pkg::dz_mshr_bits(Cfg),
+    localparam int unsigned     MshrCount    = $clog2(Cfg.mshrs + 1),
     localparam int unsigned     EvictBits    = dz_pkg::dz_log2(Cfg.evict_entries),
     localparam int unsigned     EvictCount   = $clog2(Cfg.evict_entries + 1),
     localparam int unsigned     SlotBits     = dz_pkg::dz_log2(Cfg.snoop_entries),
@@ -58,6 +59,12 @@ module dz_pipe_l2_main #(
     input logic fl_invalidate_i,
     output logic fl_done_o,
     output logic fl_retry_o,
+    // Prefetches, and the acquire misses that train the prefetcher
+    input logic pf_valid_i,
+    output logic pf_ready_o,
+    input logic [LineAddr-1:0] pf_line_i,
+    output logic pf_train_valid_o,
+    output logic [LineAddr-1:0] pf_train_line_o,
     // Fill installs
     input logic inst_valid_i,
     output logic inst_ready_o,
@@ -212,12 +219,14 @@ module dz_pipe_l2_main #(
     input logic [Mshrs-1:0] mshr_ent_lost_i,
     input logic mshr_free_valid_i,
     input logic [MshrBits-1:0] mshr_free_idx_i,
+    input logic [MshrCount-1:0] mshr_free_count_i,
     output logic mshr_cmd_valid_o,
     output dz_mshr_pkg::dz_mshr_cmd_e mshr_cmd_op_o,
     output logic [MshrBits-1:0] mshr_cmd_idx_o,
     output logic [LineAddr-1:0] mshr_cmd_line_o,
     output logic [WayBits-1:0] mshr_cmd_way_o,
     output dz_mshr_pkg::dz_mshr_op_e mshr_cmd_req_op_o,
+    output logic mshr_cmd_prefetch_o,
     output logic mshr_done_valid_o,
     output logic [MshrBits-1:0] mshr_done_idx_o,
     // Eviction buffer
@@ -286,6 +295,7 @@ module dz_pipe_l2_main #(
     logic                snoop_rule;  // merge: new state from the snoop that took the data
     logic [2:0]          source;      // repair: error log source of its finder
     logic                invalidate;  // flush: invalidate every line, not only dirty ones
+    logic                prefetch;    // a prefetch, or the install of its fill
   } op_t;
 
   // DECISION RECORD
@@ -407,6 +417,9 @@ module dz_pipe_l2_main #(
       .fl_set_i          (fl_set_i),
       .fl_way_i          (fl_way_i),
       .fl_invalidate_i   (fl_invalidate_i),
+      .pf_valid_i        (pf_valid_i),
+      .pf_ready_o        (pf_ready_o),
+      .pf_line_i         (pf_line_i),
       .inst_valid_i      (inst_valid_i),
       .inst_ready_o      (inst_ready_o),
       .inst_idx_i        (inst_idx_i),
@@ -532,6 +545,7 @@ module dz_pipe_l2_main #(
       .mshr_ent_lost_i    (mshr_ent_lost_i),
       .mshr_free_valid_i  (mshr_free_valid_i),
       .mshr_free_idx_i    (mshr_free_idx_i),
+      .mshr_free_count_i  (mshr_free_count_i),
       .ev_lk_line_o       (ev_lk_line_o),
       .ev_lk_hit_i        (ev_lk_hit_i),
       .ev_lk_idx_i        (ev_lk_idx_i),
@@ -669,6 +683,9 @@ module dz_pipe_l2_main #(
       .mshr_cmd_line_o     (mshr_cmd_line_o),
       .mshr_cmd_way_o      (mshr_cmd_way_o),
       .mshr_cmd_req_op_o   (mshr_cmd_req_op_o),
+      .mshr_cmd_prefetch_o (mshr_cmd_prefetch_o),
+      .pf_train_valid_o    (pf_train_valid_o),
+      .pf_train_line_o     (pf_train_line_o),
       .mshr_done_valid_o   (mshr_done_valid_o),
       .mshr_done_idx_o     (mshr_done_idx_o),
       .ev_alloc_valid_o    (ev_alloc_valid_o),

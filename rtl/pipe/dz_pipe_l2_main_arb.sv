@@ -33,6 +33,10 @@ module dz_pipe_l2_main_arb #(
     input logic [SetBits-1:0] fl_set_i,
     input logic [WayBits-1:0] fl_way_i,
     input logic fl_invalidate_i,
+    // Prefetches
+    input logic pf_valid_i,
+    output logic pf_ready_o,
+    input logic [LineAddr-1:0] pf_line_i,
     // Fill installs
     input logic inst_valid_i,
     output logic inst_ready_o,
@@ -112,6 +116,9 @@ module dz_pipe_l2_main_arb #(
   logic       [ CoreTag-1:0] waiter_tag_q[Mshrs];
   dz_acq_op_e                waiter_op_q [Mshrs];
 
+  // MSHRs allocated by a prefetch, whose install grants nothing
+  logic [Mshrs-1:0] waiter_pf_q;
+
   // STAGE VALIDS AND RECORDS
   logic                      s1_valid_q;
   logic                      s2_valid_q;
@@ -161,7 +168,11 @@ module dz_pipe_l2_main_arb #(
   logic                put_any;
   logic                put_writes;
 
-  assign inst_src = waiter_src_q[inst_idx_i];
+  // A prefetch's fill has no waiting acquire, so it needs no grant credit
+  logic inst_prefetch;
+
+  assign inst_src      = waiter_src_q[inst_idx_i];
+  assign inst_prefetch = waiter_pf_q[inst_idx_i];
 
   dz_find_first #(
       .N(Ports)
@@ -180,7 +191,7 @@ module dz_pipe_l2_main_arb #(
   assign inst_writes = (mshr_ent_op_i[inst_idx_i] == DZ_MSHR_MAKE_UNIQUE);
   assign inst_ok = inst_valid_i && !set_busy(
       inst_line_i[SetBits-1:0]
-  ) && port_ok_o[inst_src] && (writer_ok || !inst_writes);
+  ) && (inst_prefetch || port_ok_o[inst_src]) && (writer_ok || !inst_writes);
   assign snp_ok = snp_valid_i && !set_busy(snp_line_i[SetBits-1:0]);
   // Finished probe jobs with nothing to write are taken without a pipe operation
   logic pd_direct;
@@ -229,6 +240,10 @@ module dz_pipe_l2_main_arb #(
 
   assign fl_ok = fl_valid_i && !init_active_i && !s2_valid_q && !set_busy(fl_set_i);
 
+  logic pf_ok;
+
+  assign pf_ok = pf_valid_i && !init_active_i && !set_busy(pf_line_i[SetBits-1:0]);
+
   // STAGE 0: ARBITRATION
   logic s0_valid;
   op_t  s0_op;
@@ -238,6 +253,7 @@ module dz_pipe_l2_main_arb #(
     inst_ready_o  = 1'b0;
     rp_ready_o    = 1'b0;
     fl_ready_o    = 1'b0;
+    pf_ready_o    = 1'b0;
     snp_ready_o   = 1'b0;
     pd_merge_take = 1'b0;
     put_ready_o   = '0;
@@ -257,8 +273,9 @@ module dz_pipe_l2_main_arb #(
       s0_op.src             = inst_src;
       s0_op.tag             = waiter_tag_q[inst_idx_i];
       s0_op.acq_op          = waiter_op_q[inst_idx_i];
+      s0_op.prefetch        = inst_prefetch;
       s0_writes             = inst_writes;
-      credit_take[inst_src] = 1'b1;
+      credit_take[inst_src] = !inst_prefetch;
     end else if (rp_ok && rp_urgent) begin
       rp_ready_o = 1'b1;
       s0_op      = rp_op;
@@ -305,6 +322,11 @@ module dz_pipe_l2_main_arb #(
       s0_op.line       = LineAddr'(fl_set_i);
       s0_op.way        = fl_way_i;
       s0_op.invalidate = fl_invalidate_i;
+    end else if (pf_ok) begin
+      pf_ready_o     = 1'b1;
+      s0_op.kind     = OP_PREFETCH;
+      s0_op.line     = pf_line_i;
+      s0_op.prefetch = 1'b1;
     end else if (rp_ok) begin
       rp_ready_o = 1'b1;
       s0_op      = rp_op;
@@ -377,6 +399,14 @@ module dz_pipe_l2_main_arb #(
       waiter_src_q[mshr_free_idx_i] <= s3_op_q.src;
       waiter_tag_q[mshr_free_idx_i] <= s3_op_q.tag;
       waiter_op_q[mshr_free_idx_i]  <= s3_op_q.acq_op;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      waiter_pf_q <= '0;
+    end else if (s3_valid_q && waiter_wr_i) begin
+      waiter_pf_q[mshr_free_idx_i] <= (s3_op_q.kind == OP_PREFETCH);
     end
   end
 

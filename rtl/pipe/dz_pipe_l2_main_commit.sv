@@ -142,6 +142,10 @@ module dz_pipe_l2_main_commit #(
     output logic [LineAddr-1:0] mshr_cmd_line_o,
     output logic [WayBits-1:0] mshr_cmd_way_o,
     output dz_mshr_pkg::dz_mshr_op_e mshr_cmd_req_op_o,
+    output logic mshr_cmd_prefetch_o,
+    // Prefetcher training: acquires that allocate an MSHR or find their line pending
+    output logic pf_train_valid_o,
+    output logic [LineAddr-1:0] pf_train_line_o,
     output logic mshr_done_valid_o,
     output logic [MshrBits-1:0] mshr_done_idx_o,
     // Eviction buffer
@@ -273,6 +277,13 @@ module dz_pipe_l2_main_commit #(
   assign mshr_cmd_line_o = s3_op_i.line;
   assign mshr_cmd_way_o = s3_dec_q.mshr_way;
   assign mshr_cmd_req_op_o = s3_dec_q.mshr_req;
+  assign mshr_cmd_prefetch_o = s3_op_i.kind == OP_PREFETCH;
+
+  assign pf_train_valid_o = s3_valid_i && (s3_op_i.kind == OP_ACQ) &&
+      ((s3_dec_q.mshr_cmd && (s3_dec_q.mshr_op == DZ_MSHR_CMD_ALLOC) &&
+        ((s3_dec_q.mshr_req == DZ_MSHR_READ_SHARED) || (s3_dec_q.mshr_req == DZ_MSHR_READ_UNIQUE))) ||
+       (!s3_dec_q.retry && (s3_dec_q.rq_cond == DZ_RQ_MSHR)));
+  assign pf_train_line_o = s3_op_i.line;
   assign mshr_done_valid_o = s3_valid_i && s3_dec_q.mshr_done;
   assign mshr_done_idx_o = s3_dec_q.mshr_idx;
   assign rack_push_o = s3_valid_i && s3_dec_q.rack;
@@ -309,7 +320,8 @@ module dz_pipe_l2_main_commit #(
     assign track_valid_o[port] = s3_valid_i && s3_dec_q.grant && s3_dec_q.gnt_track &&
                                  (s3_op_i.src == PortBits'(port));
     assign credit_back_o[port] = (s3_valid_i && !s3_dec_q.grant &&
-                                  ((s3_op_i.kind == OP_ACQ) || (s3_op_i.kind == OP_INSTALL)) &&
+                                  ((s3_op_i.kind == OP_ACQ) ||
+                                   ((s3_op_i.kind == OP_INSTALL) && !s3_op_i.prefetch)) &&
                                   (s3_op_i.src == PortBits'(port))) || gnt_done_i[port];
   end
 

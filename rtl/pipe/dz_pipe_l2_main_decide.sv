@@ -20,6 +20,8 @@ module dz_pipe_l2_main_decide #(
     localparam int unsigned DirBits = Cfg.inner_ports + 1,
     localparam int unsigned Mshrs = Cfg.mshrs,
     localparam int unsigned MshrBits = dz_pkg::dz_mshr_bits(Cfg),
+    localparam int unsigned MshrCount = $clog2(Cfg.mshrs + 1),
+    localparam int unsigned PfReserve = dz_pipe_pkg::dz_pf_reserve(Cfg),
     localparam int unsigned EvictBits = dz_pkg::dz_log2(Cfg.evict_entries),
     localparam int unsigned EvictCount = $clog2(Cfg.evict_entries + 1),
     localparam int unsigned SlotBits = dz_pkg::dz_log2(Cfg.snoop_entries),
@@ -99,6 +101,7 @@ module dz_pipe_l2_main_decide #(
     input logic [Mshrs-1:0] mshr_ent_lost_i,
     input logic mshr_free_valid_i,
     input logic [MshrBits-1:0] mshr_free_idx_i,
+    input logic [MshrCount-1:0] mshr_free_count_i,
     // Eviction buffer
     output logic [LineAddr-1:0] ev_lk_line_o,
     input logic ev_lk_hit_i,
@@ -158,6 +161,7 @@ module dz_pipe_l2_main_decide #(
   logic      [  WayBits-1:0]              s2_ce_way;
   logic                                   s2_ce_any;
   logic      [     Ways-1:0]              s2_probe_busy;
+  logic      [     Ways-1:0]              s2_write_busy;
   logic                                   s2_all_poisoned;
   logic      [  WayBits-1:0]              s2_victim_way;
   logic                                   s2_victim_any;
@@ -266,6 +270,7 @@ module dz_pipe_l2_main_decide #(
       .s2_ce_way_o        (s2_ce_way),
       .s2_ce_any_o        (s2_ce_any),
       .s2_probe_busy_o    (s2_probe_busy),
+      .s2_write_busy_o    (s2_write_busy),
       .s2_all_poisoned_o  (s2_all_poisoned),
       .s2_victim_way_o    (s2_victim_way),
       .s2_victim_any_o    (s2_victim_any),
@@ -317,7 +322,7 @@ module dz_pipe_l2_main_decide #(
     s2_l2_unique = s2_hit && dz_state_unique(s2_hit_state);
     case (s2_op_i.kind)
       OP_INSTALL: begin
-        s2_dir_req = acq_dir_req(s2_op_i.acq_op);
+        s2_dir_req = s2_op_i.prefetch ? DZ_DIR_NONE : acq_dir_req(s2_op_i.acq_op);
         s2_dir_in    = (mshr_ent_op_i[MshrBits'(s2_op_i.idx)] == DZ_MSHR_CLEAN_UNIQUE) ?
                        s2_dirs[s2_op_i.way] : '0;
         s2_l2_unique = dz_state_unique(s2_inst_next);
@@ -420,6 +425,38 @@ module dz_pipe_l2_main_decide #(
     return dec;
   endfunction
 
+  // Allocation of an MSHR for a miss, with the victim moved to the eviction buffer
+  function automatic decision_t allocate_miss(decision_t base, dz_mshr_op_e req);
+    decision_t dec;
+    dec           = base;
+    dec.mshr_cmd  = 1'b1;
+    dec.mshr_op   = DZ_MSHR_CMD_ALLOC;
+    dec.mshr_idx  = mshr_free_idx_i;
+    dec.mshr_way  = s2_victim_way;
+    dec.mshr_req  = req;
+    dec.waiter_wr = 1'b1;
+    dec.rq_done   = 1'b1;
+    if (s2_victim_state != DZ_STATE_I) begin
+      dec.victim       = 1'b1;
+      dec.victim_state = s2_victim_state;
+      dec.data_rd      = 1'b1;
+      dec.data_way     = s2_victim_way;
+      dec.tag_wr       = 1'b1;
+      dec.tag_way      = s2_victim_way;
+      dec.tag_value    = s2_tags[s2_victim_way];
+      dec.tag_state    = DZ_STATE_I;
+      dec.tag_dir      = '0;
+    end
+    return dec;
+  endfunction
+
+  // A prefetch needs a free MSHR beyond the reserve, and a line that no CBO holds
+  logic s2_pf_mshr_ok;
+  logic s2_cbo_line;
+
+  assign s2_pf_mshr_ok = mshr_free_count_i > MshrCount'(PfReserve + (s3_mshr_alloc_i ? 1 : 0));
+  assign s2_cbo_line   = cbo_busy_i && (cbo_line_i == s2_op_i.line);
+
   // REPAIR AND FLUSH DECISIONS
   decision_t s2_maint_dec;
 
@@ -438,6 +475,7 @@ module dz_pipe_l2_main_decide #(
       .ce_i           (s2_ce),
       .reserved_i     (s2_rsv_q),
       .probe_busy_i   (s2_probe_busy),
+      .write_busy_i   (s2_write_busy),
       .tag_syndrome_i (tag_rd_syndrome_i),
       .data_poison_i  (data_rd_poison_i),
       .data_syndrome_i(data_rd_syndrome_i),
@@ -522,7 +560,16 @@ module dz_pipe_l2_main_decide #(
         s2_dec.mshr_cmd = 1'b1;
         s2_dec.mshr_idx = MshrBits'(s2_op_i.idx);
         s2_dec.mshr_op  = DZ_MSHR_CMD_FREE;
-        if (s2_op_i.inst_err) begin
+        if (s2_op_i.prefetch) begin
+          // No acquire waits for a prefetch: the line is installed with no L1 in the directory.
+          // Dirty data that arrived with an error is kept poisoned, as for a demand fill.
+          s2_dec.mshr_done = 1'b1;
+          s2_dec.tag_way   = s2_op_i.way;
+          s2_dec.tag_dir   = '0;
+          s2_dec.tag_state = s2_op_i.inst_state;
+          s2_dec.tag_wr    = !s2_op_i.inst_err || (s2_op_i.inst_state == DZ_STATE_PD);
+          s2_dec.plru_wr   = !s2_op_i.inst_err;
+        end else if (s2_op_i.inst_err) begin
           // Nothing is installed and the waiter gets the full beat count with the error.
           // Dirty data that arrived with an error has no other owner: keep it poisoned.
           s2_dec.mshr_done = 1'b1;
@@ -693,26 +740,24 @@ module dz_pipe_l2_main_decide #(
         end else if ((s2_victim_state != DZ_STATE_I) && !s2_ev_free) begin
           s2_dec.rq_cond = CondWay;
         end else begin
-          s2_dec.mshr_cmd = 1'b1;
-          s2_dec.mshr_op = DZ_MSHR_CMD_ALLOC;
-          s2_dec.mshr_idx = mshr_free_idx_i;
-          s2_dec.mshr_way = s2_victim_way;
-          s2_dec.mshr_req  = (s2_op_i.acq_op == DZ_ACQ_ZERO) ? DZ_MSHR_MAKE_UNIQUE :
-                             (s2_op_i.acq_op == DZ_ACQ_GET_SHARED) ? DZ_MSHR_READ_SHARED :
-                             DZ_MSHR_READ_UNIQUE;
-          s2_dec.waiter_wr = 1'b1;
-          s2_dec.rq_done = 1'b1;
-          if (s2_victim_state != DZ_STATE_I) begin
-            s2_dec.victim       = 1'b1;
-            s2_dec.victim_state = s2_victim_state;
-            s2_dec.data_rd      = 1'b1;
-            s2_dec.data_way     = s2_victim_way;
-            s2_dec.tag_wr       = 1'b1;
-            s2_dec.tag_way      = s2_victim_way;
-            s2_dec.tag_value    = s2_tags[s2_victim_way];
-            s2_dec.tag_state    = DZ_STATE_I;
-            s2_dec.tag_dir      = '0;
-          end
+          s2_dec = allocate_miss(
+            s2_dec,
+            (s2_op_i.acq_op == DZ_ACQ_ZERO) ? DZ_MSHR_MAKE_UNIQUE :
+                                 (s2_op_i.acq_op == DZ_ACQ_GET_SHARED) ? DZ_MSHR_READ_SHARED :
+                                 DZ_MSHR_READ_UNIQUE
+          );
+        end
+      end
+
+      OP_PREFETCH: begin
+        // Only an allocation goes ahead, and every other outcome drops the prefetch. It never
+        // probes an L1 for its victim, and it leaves the specification's reserve of MSHRs free.
+        s2_dec.rq_done = 1'b0;
+        if (!s2_hit && !s2_collide_q && !s2_prb_hit_q && !s2_ev_hit_q && !s2_mshr_hit_q &&
+            !s2_cbo_line && !s2_ue_any && !s2_lost_any && s2_mshr_free && s2_pf_mshr_ok &&
+            s2_victim_any &&
+            (s2_victim_held == '0) && ((s2_victim_state == DZ_STATE_I) || s2_ev_free)) begin
+          s2_dec = allocate_miss(s2_dec, DZ_MSHR_READ_SHARED);
         end
       end
 

@@ -122,6 +122,7 @@ module dz_pipe_l2_main_lookup #(
     output logic [WayBits-1:0] s2_ce_way_o,
     output logic s2_ce_any_o,
     output logic [Ways-1:0] s2_probe_busy_o,
+    output logic [Ways-1:0] s2_write_busy_o,
     output logic s2_all_poisoned_o,
     output logic [WayBits-1:0] s2_victim_way_o,
     output logic s2_victim_any_o,
@@ -455,6 +456,7 @@ module dz_pipe_l2_main_lookup #(
   assign s2_ce_way_o = s2_ce_way;
   assign s2_ce_any_o = s2_ce_any;
   assign s2_probe_busy_o = s2_probe_busy;
+  assign s2_write_busy_o = s2_write_busy;
   assign s2_all_poisoned_o = s2_all_poisoned;
   assign s2_victim_way_o = s2_victim_way;
   assign s2_victim_any_o = s2_victim_any;

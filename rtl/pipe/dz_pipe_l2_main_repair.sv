@@ -26,6 +26,7 @@ module dz_pipe_l2_main_repair #(
     input logic [Ways-1:0][TagSyndBits-1:0] tag_syndrome_i,
     input logic [Ways-1:0] reserved_i,  // reserved for a fill
     input logic [Ways-1:0] probe_busy_i,  // the way's line has a probe job open
+    input logic [Ways-1:0] write_busy_i,  // the way's line has a WriteClean or CBO open
     // The way's line, read in stage 1
     input logic [LineWords-1:0] data_poison_i,
     input logic [LineWords-1:0][7:0] data_syndrome_i,
@@ -77,12 +78,12 @@ module dz_pipe_l2_main_repair #(
   dz_state_e             state;
   logic      [Ports-1:0] held;
   logic                  line_ok;  // a valid line that is not poisoned
-  logic                  leave;  // the flush takes the line out
+  logic                  written;  // the flush writes the line to memory or announces it
 
   assign state   = states_i[way_i];
   assign held    = dirs_i[way_i][Ports-1:0];
   assign line_ok = (state != DZ_STATE_I) && (state != DZ_STATE_PD) && (state != DZ_STATE_PT);
-  assign leave   = invalidate_i || dz_state_dirty(state);
+  assign written = invalidate_i || dz_state_dirty(state);
 
   // Both decisions start from the way as it is
   decision_t keep;
@@ -155,11 +156,13 @@ module dz_pipe_l2_main_repair #(
   end
 
   // WHOLE-CACHE FLUSH
-  // The L1 copies are probed first: invalidated when the line leaves, else taken from Unique to
+  // The L1 copies are probed first: invalidated with INVALIDATE, else taken from Unique to
   // Shared so that their dirty data comes back into the line, and the operation is sent again.
-  // A dirty line leaves with WriteBack and is invalidated, and with INVALIDATE a clean line
-  // leaves too. A line with an error that would leave waits for its repair, so it never leaves
-  // as good data. A poisoned line stays, and a way whose tag was lost is freed.
+  // With INVALIDATE every line leaves, a dirty one with WriteBack. Without it a dirty line is
+  // written with WriteClean and stays here clean, and the eviction entry holds back victim
+  // choice and acquires of the line until its B. A line with an error that would be written
+  // waits for its repair, so it never leaves as good data. A poisoned line stays, and a way
+  // whose tag was lost is freed.
   decision_t flush;
 
   always_comb begin
@@ -183,28 +186,35 @@ module dz_pipe_l2_main_repair #(
       flush.err_valid = 1'b1;
     end else if (state == DZ_STATE_PD) begin
       flush.err_valid = 1'b1;
-    end else if ((held != '0) && (leave || dirs_i[way_i][Ports])) begin
+    end else if ((held != '0) && (invalidate_i || dirs_i[way_i][Ports])) begin
       flush.retry = 1'b1;
       if (prb_ready_i) begin
         flush.prb_alloc = 1'b1;
         flush.prb_mask  = held;
-        flush.prb_op    = leave ? DZ_PRB_INVAL : DZ_PRB_SHARED;
+        flush.prb_op    = invalidate_i ? DZ_PRB_INVAL : DZ_PRB_SHARED;
         flush.tag_wr    = 1'b1;
-        flush.tag_dir   = leave ? '0 : {1'b0, held};
+        flush.tag_dir   = invalidate_i ? '0 : {1'b0, held};
       end
-    end else if (leave && (data_ue || (data_ce && ecc_correct_i))) begin
+    end else if (written && (data_ue || (data_ce && ecc_correct_i))) begin
       flush.retry      = 1'b1;
       flush.repair     = 1'b1;
       flush.repair_way = way_i;
-    end else if (leave && !ev_free_i) begin
+    end else if (written && (write_busy_i[way_i] || !ev_free_i)) begin
       flush.retry = 1'b1;
-    end else if (leave) begin
+    end else if (invalidate_i) begin
       flush.victim       = 1'b1;
       flush.victim_state = state;
       flush.data_rd      = 1'b1;
       flush.tag_wr       = 1'b1;
       flush.tag_state    = DZ_STATE_I;
       flush.tag_dir      = '0;
+    end else if (written) begin
+      flush.victim       = 1'b1;
+      flush.victim_state = state;
+      flush.victim_clean = 1'b1;
+      flush.data_rd      = 1'b1;
+      flush.tag_wr       = 1'b1;
+      flush.tag_state    = dz_state_unique(state) ? DZ_STATE_UC : DZ_STATE_SC;
     end
   end
 

@@ -3,13 +3,14 @@ package dz_pipe_l2_pkg;
 
   // OPERATION KINDS
   typedef enum logic [2:0] {
-    OP_INSTALL = 3'd0,
-    OP_SNOOP   = 3'd1,
-    OP_MERGE   = 3'd2,  // probe data back into the line
-    OP_PUT     = 3'd3,
-    OP_ACQ     = 3'd4,
-    OP_REPAIR  = 3'd5,  // repair or scrub of one set and way
-    OP_FLUSH   = 3'd6   // whole-cache flush of one set and way
+    OP_INSTALL  = 3'd0,
+    OP_SNOOP    = 3'd1,
+    OP_MERGE    = 3'd2,  // probe data back into the line
+    OP_PUT      = 3'd3,
+    OP_ACQ      = 3'd4,
+    OP_REPAIR   = 3'd5,  // repair or scrub of one set and way
+    OP_FLUSH    = 3'd6,  // whole-cache flush of one set and way
+    OP_PREFETCH = 3'd7
   } dz_l2_op_e;
 
   // SIZES

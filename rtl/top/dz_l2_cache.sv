@@ -103,6 +103,10 @@ module dz_l2_cache #(
 
   apb_rsp_t apb_rsp;
   logic     regs_irq;
+  logic     pf_enable;
+  logic [4:0] pf_streams;
+  logic [3:0] pf_degree;
+  logic [7:0] pf_distance;
 
   assign irq_o = regs_irq && rst_ni;
 
@@ -123,14 +127,14 @@ module dz_l2_cache #(
       .rst_ni               (rst_n),
       .apb_req_i            (apb_req_i),
       .apb_rsp_o            (apb_rsp),
-      .prefetch_enable_o    (),
+      .prefetch_enable_o    (pf_enable),
       .scrub_enable_o       (scrub_enable),
       .ecc_correct_enable_o (ecc_correct),
       .evict_notify_enable_o(evict_notify),
       .scrub_interval_o     (scrub_interval),
-      .pf_streams_o         (),
-      .pf_degree_o          (),
-      .pf_distance_o        (),
+      .pf_streams_o         (pf_streams),
+      .pf_degree_o          (pf_degree),
+      .pf_distance_o        (pf_distance),
       .lr_window_o          (),
       .flush_start_o        (flush_start),
       .flush_invalidate_o   (flush_invalidate),
@@ -298,6 +302,8 @@ module dz_l2_cache #(
   logic [SetBits-1:0]                         mshr_rsv_set;
   logic [Ways-1:0]                            mshr_rsv_mask;
   logic                                       mshr_free_valid;
+  logic [$clog2(Mshrs+1)-1:0]                 mshr_free_count;
+  logic                                       mshr_cmd_prefetch;
   logic [MshrBits-1:0]                        mshr_free_idx;
   logic                                       mshr_cmd_valid;
   dz_mshr_pkg::dz_mshr_cmd_e                  mshr_cmd_op;
@@ -524,14 +530,14 @@ module dz_l2_cache #(
       .mshr_rsv_way_mask_o(mshr_rsv_mask),
       .mshr_free_valid_o  (mshr_free_valid),
       .mshr_free_idx_o    (mshr_free_idx),
-      .mshr_free_count_o  (),
+      .mshr_free_count_o  (mshr_free_count),
       .mshr_cmd_valid_i   (mshr_cmd_valid),
       .mshr_cmd_op_i      (mshr_cmd_op),
       .mshr_cmd_idx_i     (mshr_cmd_idx),
       .mshr_cmd_line_i    (mshr_cmd_line),
       .mshr_cmd_way_i     (mshr_cmd_way),
       .mshr_cmd_req_op_i  (mshr_cmd_req),
-      .mshr_cmd_prefetch_i(1'b0),
+      .mshr_cmd_prefetch_i(mshr_cmd_prefetch),
       .mshr_cmd_store_i   (1'b0),
       .fl_wr_valid_o      (fl_wr_valid),
       .fl_wr_ready_i      (fl_wr_ready),
@@ -1032,6 +1038,34 @@ module dz_l2_cache #(
       .ev_done_idx_i   (ev_done_idx)
   );
 
+  // PREFETCHER
+  logic                          pf_train_valid;
+  logic [LineAddr-1:0]           pf_train_line;
+  logic [Cfg.pf_streams-1:0]     pf_stream_enable;
+  logic                          pf_req_valid;
+  logic                          pf_req_ready;
+  logic [LineAddr-1:0]           pf_req_line;
+
+  for (genvar stream = 0; stream < Cfg.pf_streams; stream++) begin : gen_pf_stream
+    assign pf_stream_enable[stream] = (32'(pf_streams) > stream);
+  end
+
+  dz_pf_stride #(
+      .Cfg(Cfg)
+  ) u_pf (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .enable_i       (pf_enable),
+      .stream_enable_i(pf_stream_enable),
+      .degree_i       (pf_degree),
+      .distance_i     (pf_distance),
+      .train_valid_i  (pf_train_valid),
+      .train_line_i   (pf_train_line),
+      .req_valid_o    (pf_req_valid),
+      .req_ready_i    (pf_req_ready),
+      .req_line_o     (pf_req_line)
+  );
+
   // MAIN PIPE
   dz_pipe_l2_main #(
       .Cfg         (Cfg),
@@ -1055,6 +1089,11 @@ module dz_l2_cache #(
       .fl_invalidate_i    (fl_invalidate),
       .fl_done_o          (fl_done),
       .fl_retry_o         (fl_retry),
+      .pf_valid_i         (pf_req_valid),
+      .pf_ready_o         (pf_req_ready),
+      .pf_line_i          (pf_req_line),
+      .pf_train_valid_o   (pf_train_valid),
+      .pf_train_line_o    (pf_train_line),
       .repair_valid_o     (repair_valid),
       .repair_set_o       (repair_set),
       .repair_way_o       (repair_way),
@@ -1204,12 +1243,14 @@ module dz_l2_cache #(
       .mshr_ent_lost_i    (mshr_lost),
       .mshr_free_valid_i  (mshr_free_valid),
       .mshr_free_idx_i    (mshr_free_idx),
+      .mshr_free_count_i  (mshr_free_count),
       .mshr_cmd_valid_o   (mshr_cmd_valid),
       .mshr_cmd_op_o      (mshr_cmd_op),
       .mshr_cmd_idx_o     (mshr_cmd_idx),
       .mshr_cmd_line_o    (mshr_cmd_line),
       .mshr_cmd_way_o     (mshr_cmd_way),
       .mshr_cmd_req_op_o  (mshr_cmd_req),
+      .mshr_cmd_prefetch_o(mshr_cmd_prefetch),
       .mshr_done_valid_o  (mshr_done_valid),
       .mshr_done_idx_o    (mshr_done_idx),
       .ev_lk_line_o       (ev_lk_line),

@@ -196,9 +196,9 @@ module tb_apb_regs #(
     12'h00C, 12'h034, 12'h03C, 12'h048, 12'h100, 12'hFFC, 12'h001, 12'h006
   };
 
-  // The L2 map has no PF_CTRL, LR_WINDOW or CTRL.PF_EN
+  // The L2 map has no LR_WINDOW
   localparam bit IsL1 = (Cfg.variant == dz_pkg::DZ_VARIANT_L1);
-  localparam logic [31:0] CtrlWritable = IsL1 ? 32'h0000_FF1E : 32'h0000_FF1C;
+  localparam logic [31:0] CtrlWritable = 32'h0000_FF1E;
 
   localparam logic [31:0] CtrlResetValue = 32'h0000_7A18;
   localparam logic [31:0] PfResetValue   = 32'h0004_0200 | 32'(Cfg.pf_streams);
@@ -214,11 +214,10 @@ module tb_apb_regs #(
     check_reg(ErrType, 32'h0, "ERR_TYPE reset");
     check_reg(CeCount, 32'h0, "CE_COUNT reset");
     check_reg(ScrubInterval, 32'd4096, "SCRUB_INTERVAL reset");
+    check_reg(PfCtrl, PfResetValue, "PF_CTRL reset");
     if (IsL1) begin
-      check_reg(PfCtrl, PfResetValue, "PF_CTRL reset");
       check_reg(LrWindow, 32'd16, "LR_WINDOW reset");
     end else begin
-      check_reg(PfCtrl, 32'h0, "PF_CTRL not in the L2 map", 1'b1);
       check_reg(LrWindow, 32'h0, "LR_WINDOW not in the L2 map", 1'b1);
     end
     check_reg(Config0, expected_config0(), "CONFIG0");
@@ -313,34 +312,33 @@ module tb_apb_regs #(
     write_reg(ScrubInterval, 32'h0012_3456);
     @(posedge clk);
     if (scrub_interval != 24'h12_3456) fail("SCRUB_INTERVAL output does not follow the register");
+    check_rw(PfCtrl, 32'h00FF_0F1F, "PF_CTRL");
     if (!IsL1) begin
-      // writes to registers outside the L2 map are refused and change nothing
-      write_reg(PfCtrl, 32'h0033_0705, 4'hF, 1'b1);
+      // a write to LR_WINDOW, outside the L2 map, is refused and changes nothing
       write_reg(LrWindow, 32'h0000_0021, 4'hF, 1'b1);
       @(posedge clk);
-      if (pf_degree != 4'd2 || pf_distance != 8'd4 || lr_window != 8'd16) begin
-        fail("a refused write changed an output");
-      end
+      if (lr_window != 8'd16) fail("a refused write changed an output");
     end else begin
-      check_rw(PfCtrl, 32'h00FF_0F1F, "PF_CTRL");
       check_rw(LrWindow, 32'h0000_00FF, "LR_WINDOW");
-      write_reg(PfCtrl, 32'h0033_0705);
       write_reg(LrWindow, 32'h0000_0021);
       @(posedge clk);
-      if (32'(pf_streams) != ((Cfg.pf_streams < 5) ? Cfg.pf_streams : 5) || pf_degree != 4'd7 ||
-          pf_distance != 8'h33 || lr_window != 8'h21) begin
-        fail("field outputs do not follow their registers");
-      end
-
-      // streams beyond the build's count act as the count, the register keeps the value written
-      write_reg(PfCtrl, 32'h0000_001F);
-      @(posedge clk);
-      if (32'(pf_streams) != Cfg.pf_streams) fail("stream count output not limited to the build");
-      check_reg(PfCtrl, 32'h0000_001F, "PF_CTRL keeps the value written");
-      write_reg(PfCtrl, 32'h0000_0001);
-      @(posedge clk);
-      if (pf_streams != 5'd1) fail("stream count output does not follow PF_CTRL");
+      if (lr_window != 8'h21) fail("LR_WINDOW output does not follow the register");
     end
+    write_reg(PfCtrl, 32'h0033_0705);
+    @(posedge clk);
+    if (32'(pf_streams) != ((Cfg.pf_streams < 5) ? Cfg.pf_streams : 5) || pf_degree != 4'd7 ||
+        pf_distance != 8'h33) begin
+      fail("prefetch field outputs do not follow PF_CTRL");
+    end
+
+    // streams beyond the build's count act as the count, the register keeps the value written
+    write_reg(PfCtrl, 32'h0000_001F);
+    @(posedge clk);
+    if (32'(pf_streams) != Cfg.pf_streams) fail("stream count output not limited to the build");
+    check_reg(PfCtrl, 32'h0000_001F, "PF_CTRL keeps the value written");
+    write_reg(PfCtrl, 32'h0000_0001);
+    @(posedge clk);
+    if (pf_streams != 5'd1) fail("stream count output does not follow PF_CTRL");
 
     // READ-ONLY REGISTERS IGNORE WRITES
     write_reg(Status, 32'hFFFF_FFFF);

@@ -28,6 +28,11 @@ module dz_pipe_l2_main_build (
     fl_invalidate_i,
     fl_done_o,
     fl_retry_o,
+    pf_valid_i,
+    pf_ready_o,
+    pf_line_i,
+    pf_train_valid_o,
+    pf_train_line_o,
     inst_valid_i,
     inst_ready_o,
     inst_idx_i,
@@ -168,12 +173,14 @@ module dz_pipe_l2_main_build (
     mshr_ent_lost_i,
     mshr_free_valid_i,
     mshr_free_idx_i,
+    mshr_free_count_i,
     mshr_cmd_valid_o,
     mshr_cmd_op_o,
     mshr_cmd_idx_o,
     mshr_cmd_line_o,
     mshr_cmd_way_o,
     mshr_cmd_req_op_o,
+    mshr_cmd_prefetch_o,
     mshr_done_valid_o,
     mshr_done_idx_o,
     ev_lk_line_o,
@@ -234,6 +241,7 @@ module dz_pipe_l2_main_build (
   localparam int unsigned DirBits = Cfg.inner_ports + 1;
   localparam int unsigned Mshrs = Cfg.mshrs;
   localparam int unsigned MshrBits = dz_pkg::dz_mshr_bits(Cfg);
+  localparam int unsigned MshrCount = $clog2(Cfg.mshrs + 1);
   localparam int unsigned EvictBits = dz_pkg::dz_log2(Cfg.evict_entries);
   localparam int unsigned EvictCount = $clog2(Cfg.evict_entries + 1);
   localparam int unsigned SlotBits = dz_pkg::dz_log2(Cfg.snoop_entries);
@@ -270,6 +278,11 @@ module dz_pipe_l2_main_build (
   input logic fl_invalidate_i;
   output logic fl_done_o;
   output logic fl_retry_o;
+  input logic pf_valid_i;
+  output logic pf_ready_o;
+  input logic [LineAddr-1:0] pf_line_i;
+  output logic pf_train_valid_o;
+  output logic [LineAddr-1:0] pf_train_line_o;
   input logic inst_valid_i;
   output logic inst_ready_o;
   input logic [MshrBits-1:0] inst_idx_i;
@@ -410,12 +423,14 @@ module dz_pipe_l2_main_build (
   input logic [Mshrs-1:0] mshr_ent_lost_i;
   input logic mshr_free_valid_i;
   input logic [MshrBits-1:0] mshr_free_idx_i;
+  input logic [MshrCount-1:0] mshr_free_count_i;
   output logic mshr_cmd_valid_o;
   output dz_mshr_pkg::dz_mshr_cmd_e mshr_cmd_op_o;
   output logic [MshrBits-1:0] mshr_cmd_idx_o;
   output logic [LineAddr-1:0] mshr_cmd_line_o;
   output logic [WayBits-1:0] mshr_cmd_way_o;
   output dz_mshr_pkg::dz_mshr_op_e mshr_cmd_req_op_o;
+  output logic mshr_cmd_prefetch_o;
   output logic mshr_done_valid_o;
   output logic [MshrBits-1:0] mshr_done_idx_o;
   output logic [LineAddr-1:0] ev_lk_line_o;
@@ -484,6 +499,11 @@ module dz_pipe_l2_main_build (
       .fl_invalidate_i(fl_invalidate_i),
       .fl_done_o(fl_done_o),
       .fl_retry_o(fl_retry_o),
+      .pf_valid_i(pf_valid_i),
+      .pf_ready_o(pf_ready_o),
+      .pf_line_i(pf_line_i),
+      .pf_train_valid_o(pf_train_valid_o),
+      .pf_train_line_o(pf_train_line_o),
       .inst_valid_i(inst_valid_i),
       .inst_ready_o(inst_ready_o),
       .inst_idx_i(inst_idx_i),
@@ -624,12 +644,14 @@ module dz_pipe_l2_main_build (
       .mshr_ent_lost_i(mshr_ent_lost_i),
       .mshr_free_valid_i(mshr_free_valid_i),
       .mshr_free_idx_i(mshr_free_idx_i),
+      .mshr_free_count_i(mshr_free_count_i),
       .mshr_cmd_valid_o(mshr_cmd_valid_o),
       .mshr_cmd_op_o(mshr_cmd_op_o),
       .mshr_cmd_idx_o(mshr_cmd_idx_o),
       .mshr_cmd_line_o(mshr_cmd_line_o),
       .mshr_cmd_way_o(mshr_cmd_way_o),
       .mshr_cmd_req_op_o(mshr_cmd_req_op_o),
+      .mshr_cmd_prefetch_o(mshr_cmd_prefetch_o),
       .mshr_done_valid_o(mshr_done_valid_o),
       .mshr_done_idx_o(mshr_done_idx_o),
       .ev_lk_line_o(ev_lk_line_o),

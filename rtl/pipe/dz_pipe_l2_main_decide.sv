@@ -419,10 +419,19 @@ module dz_pipe_l2_main_decide #(
     dec.gnt_op    = data ? DZ_GNT_DATA : DZ_GNT_ACK;
     dec.gnt_grant = grant;
     dec.gnt_track = 1'b1;
-    dec.gnt_err   = (state == DZ_STATE_PD) ? DZ_ERR_ECC : DZ_ERR_NONE;
-    dec.err_valid = (state == DZ_STATE_PD);
+    dec.gnt_err   = dz_state_poisoned(state) ? DZ_ERR_ECC : DZ_ERR_NONE;
+    dec.err_valid = dz_state_poisoned(state);
     dec.err_class = DZ_EC_POISON;
     return dec;
+  endfunction
+
+  // A line written with L1 data keeps its Shared or Unique attribute, and poisoned data
+  // poisons it
+  function automatic dz_state_e dirty_state(dz_state_e state, logic poison);
+    if (poison) begin
+      return dz_state_unique(state) ? DZ_STATE_PD : DZ_STATE_PS;
+    end
+    return dz_state_unique(state) ? DZ_STATE_UD : DZ_STATE_SD;
   endfunction
 
   // Allocation of an MSHR for a miss, with the victim moved to the eviction buffer
@@ -608,8 +617,7 @@ module dz_pipe_l2_main_decide #(
           s2_dec.tag_wr = 1'b1;
           s2_dec.tag_way = s2_hit_way;
           s2_dec.tag_dir = s2_hit_dir;
-          s2_dec.tag_state = s2_op_i.poison ? DZ_STATE_PD :
-              dz_state_unique(s2_hit_state) ? DZ_STATE_UD : DZ_STATE_SD;
+          s2_dec.tag_state = dirty_state(s2_hit_state, s2_op_i.poison);
           if (s2_op_i.snoop_rule && !s2_op_i.poison && (s2_snp_state_dirty != DZ_STATE_I)) begin
             s2_dec.tag_state = s2_snp_state_dirty;
           end
@@ -637,8 +645,7 @@ module dz_pipe_l2_main_decide #(
           s2_dec.tag_state = s2_hit_state;
           s2_dec.tag_dir   = s2_dir_next;
           if (s2_op_i.has_data) begin
-            s2_dec.tag_state = s2_op_i.poison ? DZ_STATE_PD :
-                dz_state_unique(s2_hit_state) ? DZ_STATE_UD : DZ_STATE_SD;
+            s2_dec.tag_state = dirty_state(s2_hit_state, s2_op_i.poison);
             s2_dec.data_wr = 1'b1;
             s2_dec.data_way = s2_hit_way;
           end
@@ -665,7 +672,7 @@ module dz_pipe_l2_main_decide #(
           // One CBO at a time; the probes of the L1s come first and bring their data in
           if (cbo_busy_i || s3_cbo_start_i) begin
             s2_dec.retry = 1'b1;
-          end else if (s2_hit && (s2_hit_state == DZ_STATE_PD)) begin
+          end else if (s2_hit && dz_state_poisoned(s2_hit_state)) begin
             s2_dec.rq_done = 1'b1;
             s2_dec.grant   = 1'b1;
             s2_dec.gnt_op  = DZ_GNT_ACK;
@@ -702,7 +709,8 @@ module dz_pipe_l2_main_decide #(
             s2_dec.retry = 1'b1;
           end else if (s2_dir_probe != '0) begin
             s2_dec = probe_then_wait(s2_dec, s2_hit_way, s2_dir_probe, s2_dir_probe_op);
-          end else if (s2_dir_need_unique && !s2_l2_unique) begin
+          end else if (s2_dir_need_unique && !s2_l2_unique &&
+                       !dz_state_poisoned(s2_hit_state)) begin
             // Make the line Unique on ACE, no victim; the install grants it
             if (!s2_mshr_free) begin
               s2_dec.rq_cond = DZ_RQ_ANY_MSHR;

@@ -369,7 +369,7 @@ module dz_pipe_l2_main_lookup #(
       for (int unsigned entry = 0; entry < Cfg.evict_entries; entry++) begin
         s2_write_busy[way] |= ev_keep_i[entry] && (ev_line_i[entry] == {s2_tags[way], s2_set});
       end
-      s2_avail[way]  = !s2_rsv_q[way] && (s2_states[way] != DZ_STATE_PD) &&
+      s2_avail[way]  = !s2_rsv_q[way] && !dz_state_poisoned(s2_states[way]) &&
                        (s2_states[way] != DZ_STATE_PT) && !s2_ue[way] &&
                        !s2_probe_busy[way] && !s2_write_busy[way];
       s2_unheld[way] = s2_avail[way] &&
@@ -407,7 +407,7 @@ module dz_pipe_l2_main_lookup #(
   always_comb begin
     s2_all_poisoned = 1'b1;
     for (int unsigned way = 0; way < Ways; way++) begin
-      s2_all_poisoned &= (s2_states[way] == DZ_STATE_PD) || (s2_states[way] == DZ_STATE_PT) ||
+      s2_all_poisoned &= dz_state_poisoned(s2_states[way]) || (s2_states[way] == DZ_STATE_PT) ||
                          s2_ue[way];
     end
   end

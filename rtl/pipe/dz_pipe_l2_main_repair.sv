@@ -82,7 +82,7 @@ module dz_pipe_l2_main_repair #(
 
   assign state   = states_i[way_i];
   assign held    = dirs_i[way_i][Ports-1:0];
-  assign line_ok = (state != DZ_STATE_I) && (state != DZ_STATE_PD) && (state != DZ_STATE_PT);
+  assign line_ok = (state != DZ_STATE_I) && !dz_state_poisoned(state) && (state != DZ_STATE_PT);
   assign written = invalidate_i || dz_state_dirty(state);
 
   // Both decisions start from the way as it is
@@ -138,7 +138,8 @@ module dz_pipe_l2_main_repair #(
         end
       end else if (line_ok && data_ue) begin
         repair.tag_wr            = 1'b1;
-        repair.tag_state         = dz_state_dirty(state) ? DZ_STATE_PD : DZ_STATE_I;
+        repair.tag_state         = !dz_state_dirty(state) ? DZ_STATE_I :
+                                   dz_state_unique(state) ? DZ_STATE_PD : DZ_STATE_PS;
         repair.tag_dir           = dz_state_dirty(state) ? dirs_i[way_i] : '0;
         repair.data_err_valid    = 1'b1;
         repair.data_err_class    = DZ_EC_UE_DATA;
@@ -184,7 +185,7 @@ module dz_pipe_l2_main_repair #(
       flush.tag_state = DZ_STATE_I;
       flush.tag_dir   = '0;
       flush.err_valid = 1'b1;
-    end else if (state == DZ_STATE_PD) begin
+    end else if (dz_state_poisoned(state)) begin
       flush.err_valid = 1'b1;
     end else if ((held != '0) && (invalidate_i || dirs_i[way_i][Ports])) begin
       flush.retry = 1'b1;

@@ -167,7 +167,7 @@ module dz_pipe_l2_main_snoop #(
       dec.snp_park     = 1'b1;
       dec.snp_park_any = 1'b1;
     end else if (hit_i) begin
-      dec.err_valid = (hit_state_i == DZ_STATE_PD);
+      dec.err_valid = dz_state_poisoned(hit_state_i);
       dec.err_class = DZ_EC_POISON;
       dec.snp_cr    = cr_use;
       dec.tag_wr    = (state_use != hit_state_i) || (dir_probe_i != '0);

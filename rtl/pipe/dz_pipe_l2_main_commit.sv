@@ -447,6 +447,10 @@ module dz_pipe_l2_main_commit #(
     end
   end
 
+  logic pd_answer;
+
+  assign pd_answer = pd_valid_i && pd_ready_i && pd_early_i && !pd_silent_i;
+
   dz_pipe_l2_snoop #(
       .Cfg         (Cfg),
       .ProbeEntries(ProbeEntries)
@@ -469,11 +473,9 @@ module dz_pipe_l2_main_commit #(
       .park_idx_i      (s3_dec_q.snp_park_idx),
       .prb_ent_valid_i (prb_ent_valid_i),
       .prb_room_i      (prb_ready_i),
-      .pd_valid_i      (pd_valid_i),
       .pd_fire_i       (pd_valid_i && pd_ready_i),
       .pd_idx_i        (pd_idx_i),
-      .pd_early_i      (pd_early_i),
-      .pd_silent_i     (pd_silent_i),
+      .pd_answer_i     (pd_answer),
       .pd_owner_i      (pd_owner_i),
       .pd_has_data_i   (pd_has_data_i),
       .pd_data_i       (pd_data_i),

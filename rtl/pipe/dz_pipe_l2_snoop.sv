@@ -28,17 +28,15 @@ module dz_pipe_l2_snoop #(
     input logic [ProbeBits-1:0] park_idx_i,
     input logic [ProbeEntries-1:0] prb_ent_valid_i,
     input logic prb_room_i,
-    // Finished probe jobs, and their hand-over to the main pipe
-    input logic pd_valid_i,
+    // Probe jobs taken from the probe table
     input logic pd_fire_i,
     input logic [ProbeBits-1:0] pd_idx_i,
-    input logic pd_early_i,
-    input logic pd_silent_i,
+    input logic pd_answer_i,  // a job whose snoop waits on it, taken this cycle
     input logic [SlotBits-1:0] pd_owner_i,
     input logic pd_has_data_i,
     input logic [LineBits-1:0] pd_data_i,
     input logic pd_poison_i,
-    output logic pd_free_o,  // the job's answer has been sent or goes this cycle
+    output logic pd_free_o,  // a job's answer can be sent this cycle
     // Snoop unit
     output logic rsp_valid_o,
     output logic [SlotBits-1:0] rsp_slot_o,
@@ -63,13 +61,12 @@ module dz_pipe_l2_snoop #(
   logic [SlotBits-1:0] woken_slot;
   logic woken_any;
 
-  // A job that has ended wakes its sleepers. The index may have been reused by then, which only
-  // delays the retry. The hand-over of a job is not looked at, because it depends on the
-  // main-pipe arbitration and would put that on the path into the snoop line buffers.
+  // A job that has ended, or ends now, wakes its sleepers. The index may have been reused by
+  // then, which only delays the retry.
   always_comb begin
     for (int unsigned slot = 0; slot < Slots; slot++) begin
-      woken[slot] = park_q[slot] &&
-          (park_any_q[slot] ? prb_room_i : !prb_ent_valid_i[park_idx_q[slot]]);
+      woken[slot] = park_q[slot] && (park_any_q[slot] ? prb_room_i :
+          (!prb_ent_valid_i[park_idx_q[slot]] || (pd_fire_i && (pd_idx_i == park_idx_q[slot]))));
     end
   end
 
@@ -83,19 +80,12 @@ module dz_pipe_l2_snoop #(
   );
 
   // ANSWER PORT
-  // Stage 4 first, then finished probe jobs, then retries of woken snoops. A finished job
-  // answers its waiting snoop as soon as the port is free, whether or not the main pipe takes
-  // the job in the same cycle. The job stays in the probe table until it is taken, so its line
-  // stays closed to other work, and a flag per job keeps it from answering twice.
-  logic [ProbeEntries-1:0] answered_q;
-  logic pd_answer;
+  // Stage 4 first, then finished probe jobs, then retries of woken snoops.
   logic retry_send;
   logic [4:0] pd_cr;
 
-  assign pd_answer = pd_valid_i && pd_early_i && !pd_silent_i && !answered_q[pd_idx_i] &&
-                       wait_q[pd_owner_i] && !s4_valid_i;
-  assign pd_free_o = answered_q[pd_idx_i] || (!s4_valid_i && wait_q[pd_owner_i]);
-  assign retry_send = woken_any && !s4_valid_i && !pd_answer;
+  assign pd_free_o  = !s4_valid_i;
+  assign retry_send = woken_any && !s4_valid_i && !pd_answer_i;
 
   always_comb begin
     if (pd_has_data_i) begin
@@ -109,10 +99,10 @@ module dz_pipe_l2_snoop #(
   end
 
   always_comb begin
-    rsp_valid_o = s4_valid_i || pd_answer || retry_send;
-    rsp_slot_o  = s4_valid_i ? s4_slot_i : pd_answer ? pd_owner_i : woken_slot;
-    rsp_retry_o = s4_valid_i ? s4_retry_i : !pd_answer;
-    rsp_cr_o    = s4_valid_i ? s4_cr_i : pd_answer ? pd_cr : '0;
+    rsp_valid_o = s4_valid_i || pd_answer_i || retry_send;
+    rsp_slot_o  = s4_valid_i ? s4_slot_i : pd_answer_i ? pd_owner_i : woken_slot;
+    rsp_retry_o = s4_valid_i ? s4_retry_i : !pd_answer_i;
+    rsp_cr_o    = s4_valid_i ? s4_cr_i : pd_answer_i ? pd_cr : '0;
     rsp_data_o  = s4_valid_i ? s4_data_i : pd_data_i;
   end
 
@@ -122,7 +112,6 @@ module dz_pipe_l2_snoop #(
       wait_q     <= '0;
       park_q     <= '0;
       park_any_q <= '0;
-      answered_q <= '0;
       for (int unsigned slot = 0; slot < Slots; slot++) begin
         park_idx_q[slot] <= '0;
       end
@@ -130,12 +119,8 @@ module dz_pipe_l2_snoop #(
       if (wait_valid_i) begin
         wait_q[wait_slot_i] <= 1'b1;
       end
-      if (pd_answer) begin
-        wait_q[pd_owner_i]   <= 1'b0;
-        answered_q[pd_idx_i] <= 1'b1;
-      end
-      if (pd_fire_i) begin
-        answered_q[pd_idx_i] <= 1'b0;
+      if (pd_answer_i) begin
+        wait_q[pd_owner_i] <= 1'b0;
       end
       if (retry_send) begin
         park_q[woken_slot] <= 1'b0;
@@ -150,24 +135,19 @@ module dz_pipe_l2_snoop #(
 
   always_ff @(posedge clk_i) begin
     if (wait_valid_i) begin
-      cr_clean_q[wait_slot_i]  <= wait_cr_clean_i;
-      cr_dirty_q[wait_slot_i]  <= wait_cr_dirty_i;
+      cr_clean_q[wait_slot_i] <= wait_cr_clean_i;
+      cr_dirty_q[wait_slot_i] <= wait_cr_dirty_i;
       cr_poison_q[wait_slot_i] <= wait_cr_poison_i;
     end
   end
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   pd_valid_i && pd_early_i && !pd_silent_i |->
-                   answered_q[pd_idx_i] || wait_q[pd_owner_i])
-  else $error("dz_pipe_l2_snoop: finished probe job whose snoop does not wait for it");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pd_answer_i |-> wait_q[pd_owner_i])
+  else $error("dz_pipe_l2_snoop: probe job answers a snoop that does not wait for it");
 
-  // A job whose snoop waits is answered before or when the main pipe takes it
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   pd_fire_i && pd_early_i && !pd_silent_i |->
-                   answered_q[pd_idx_i] || pd_answer)
-  else $error("dz_pipe_l2_snoop: probe job taken before its snoop was answered");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pd_answer_i |-> !s4_valid_i)
+  else $error("dz_pipe_l2_snoop: probe job answer and stage-4 answer in one cycle");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    wait_valid_i |-> !wait_q[wait_slot_i] && !park_q[wait_slot_i])

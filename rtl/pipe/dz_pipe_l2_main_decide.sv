@@ -576,7 +576,7 @@ module dz_pipe_l2_main_decide #(
           s2_dec.tag_way   = s2_op_i.way;
           s2_dec.tag_dir   = '0;
           s2_dec.tag_state = s2_op_i.inst_state;
-          s2_dec.tag_wr    = !s2_op_i.inst_err || (s2_op_i.inst_state == DZ_STATE_PD);
+          s2_dec.tag_wr    = !s2_op_i.inst_err || dz_state_poisoned(s2_op_i.inst_state);
           s2_dec.plru_wr   = !s2_op_i.inst_err;
         end else if (s2_op_i.inst_err) begin
           // Nothing is installed and the waiter gets the full beat count with the error.

@@ -305,7 +305,7 @@ module tb_apb_regs #(
 
     write_reg(Ctrl, 32'h0000_0016);
     @(posedge clk);
-    if ((prefetch_enable != IsL1) || !scrub_enable || ecc_correct_enable ||
+    if (!prefetch_enable || !scrub_enable || ecc_correct_enable ||
         !evict_notify_enable) begin
       fail("control outputs do not follow CTRL");
     end

@@ -15,8 +15,6 @@ Failing tests
      - Reason
    * - ``top_long_errors_s12005``
      - a seed of the longer runs outside CI, failing on the RTL of 07106b2. With R and B errors on and prefetching enabled, a load of core 3 (cycle 49,825) returns the value of an older store of its own core and misses core 3's store to the same bytes issued at cycle 46,852, which precedes it in program order. No failed fill of the line was seen by the model in between. On 4722bee the same seed failed instead on a failed NC SC taken as not performed, which the model has since corrected, and on a ReadUnique snoop answered with PassDirty for a line the monitor held clean, which did not recur on 07106b2. Not yet traced
-   * - ``top_b2_long_errors_s22005``
-     - a seed of the longer runs outside CI, on the RTL of 4722bee (not rerun on later RTL). With R and B errors on, an AMO_MINU of core 1 (cycle 48,994) returns the value of an older store of its own core to the same bytes and misses core 1's store issued at cycle 48,550, which precedes it in program order. Two more loads return values older than their core already wrote or saw. No failed fill of the line was seen by the model in between. Not yet traced
    * - ``l2tb_snoop_idle_b1``
      - a snoop to a line that is dirty in the L2 and in no L1 (after a PutDirty) is answered 9 cycles after AC against 8, for every snoop type. Lines held clean by the L2 alone, or by an L1, are answered within 8. The PutDirty that sets the case up is still in main-pipe stage 1 or 2 at the AC handshake, and the snoop's early probes are held back from any line with an operation in those stages, so they leave a cycle later from the probe table. Letting early probes pass a Put gave 8 cycles in this test, but random runs at build 5 (seeds 502 and 503) then stopped on a second ACE transaction to one line, so that change was taken back
    * - ``l2tb_snoop_busy_b1``
@@ -52,8 +50,8 @@ Not built or not measured
 - L1: a store-merge entry that covers the whole line is drained by ReadUnique or CleanUnique and a read-modify-write, not by MakeUnique as the specification's table of issued transactions states (only CBO_ZERO uses MakeUnique).
 - L1 core port: an LR waits for every CBO and fence taken before it, not only for a CBO_ZERO of its line, and a load taken in the same cycle as an AMO or SC waits for the whole atomic. Both cost cycles only; neither is measured.
 - L1 load order: a CBO_ZERO whose line has an older load waiting in the replay queue is retried through the main pipe until that load is answered, which spends a maintenance slot of the main pipe every few cycles for as long as the load's miss takes. An LR, AMO or SC waits before it starts, and a new load of a core word that an older load waits for joins the replay queue behind it. These cost cycles only and are not measured, apart from ``top_ldst_rate`` and ``top_stream``, which still meet their targets at build 0.
+- L1 eviction: the hold of later snoops for an eviction entry that has waited 16 cycles (specification, Snoops) is tested by the eviction-buffer and snoop-unit unit tests, each with the other unit modelled. No top-level test sends a stream of snoops to one line under an eviction, and the proofs of the two units were not extended to the hold. The L2 wires no hold, so there a stream of snoops to one line still delays its write without a stated bound.
 - L1 CBO_ZERO: a CBO_ZERO that misses allocates its own MakeUnique MSHR, whose install writes the zeros and UniqueDirty, and the maintenance engine then sends the CBO through the main pipe a second time before it answers. If the line leaves between the install and that second pass, the second pass makes the line Unique again and writes the zeros again, after the writes of whoever took the line. On the RTL before the fresh-fill hold, ``top_b4_long_mix`` (seed 4001) failed this way at cycle 72,812 (a ReadUnique of core 1 took the zeroed line for an AMO, which read the first zeros, the second pass took the line back with MakeUnique and zeroed it again, and core 1's later load returned the second zeros). A line that leaves in that window every time sends the CBO round for ever, which fits the hang listed for this test before (that hang was not rerun). The fresh-fill hold keeps the line from being a victim in the window, and the test passes with seeds 4001, 4011 and 4012, but a snoop can still take the line there. Answering the CBO at its own install would close it and is not built.
-- L1 eviction: an eviction entry does not raise AWVALID while any snoop to its line is in the snoop queue, dispatched or not, or waits for its CR handshake. Under a stream of snoops to one line this delays the write without a stated bound. No test measures it.
 - L1 wake-ups: the atomics unit, the maintenance engine and the replay queue take an MSHR or eviction completion of the last three cycles as the completion they were told to wait for. When the index was freed and reused within those cycles, the waiter retries once too early and then waits again. The maintenance engine excludes an eviction entry that its own CBO allocated, because there a wrong wake-up answered the CBO before its write.
 - Second review S2 in the L2 top: the probe table's reprobe of a grant made after an early probe is unit-tested, and ``l2tb_s2_grant_after_probe_b1`` sends invalidating snoops 0 to 15 cycles after an L1's request of a line the L2 holds, and counts the grants whose first beat falls between the AC handshake and the CR (6 of 16 in the last run). The inclusion checks then cover the reprobe. The probe table's unit test runs the early-probe mode without the stage-4 answer, which only the L2 tests reach.
 - Second review S3: a fill answered with PassDirty and an error installs the line poisoned (``top_m_poisoned_fill_store``, unit test ``mshr_*``), and ``feat_flush_poison`` flushes and cleans a poisoned line. The ACE checker learns that a line is poisoned only from such a fill or from a snoop answer with Error that keeps a dirty line, because poisoning itself is not seen at the ports. A Unique line that may be dirty and answers with Error and keeps its copy stays only possibly dirty in the checker, because a clean line with an uncorrectable word answers the same bits.
@@ -64,7 +62,7 @@ Not built or not measured
 - The top-level monitor accepts, for any snoop whose CR follows an AW of its line, an answer from the line as it was before that write, without checking that the snoop came before AWVALID. With R errors on, stores that a failed fill may have dropped are counted as possibly dropped, which weakens the load checks of those runs. The store-merge-buffer-full and replay-queue-full cover points are read from a held-off store or load channel, which stands in for them.
 - ECC at the top level: errors are injected by a testbench backdoor into the behavioral SRAM models (see the verification notes). The random ECC tests cannot tell which injected flips a hit consumed, so they check that no error is returned as good data and count the reports per set, not per flip.
 - Timing: the whole-L1 ``make synth`` run on 4722bee fails 2.5 ns at the slow corner without wires, worst setup slack -320.6 ps with 812 failing endpoints in 8 groups, hold +30.8 ps (``doc/timing.rst``). The worst group (768 endpoints) runs from the main tag RAM through the tag check and compare, the stage-2 lookup and decision and the bank select of the data array to the data macros' address pins in one cycle. The other seven are the stage-3 ECC cancel above, now failing by 128.6 to 197.9 ps. Neither is fixed in this RTL.
-- Placement timing (``make pnr PNR_STAGE=gp``, one unit at a time on 0503a70, estimated wires, before timing repair): the load pipe (+237.4 ps) and the ACE master (+217.2 ps) meet 2.5 ns but with less than the 250 ps we keep at this stage. Both worst paths are combinational from an input port to an output port: the load pipe's stage-2 tag compare into the replay-queue update, and the ACE master's compare of request and RACK lines into every channel ready (``doc/timing.rst``). The MSHR file, eviction buffer, snoop unit, replay queue, store-merge buffer, main pipe and the L2 main pipe were not placed on this RTL, and no unit has been routed.
+- Placement timing (``make pnr PNR_STAGE=gp``, one unit at a time on 0503a70, estimated wires, before timing repair): the load pipe (+237.4 ps) and the ACE master (+217.2 ps) meet 2.5 ns but with less than the 250 ps we keep at this stage. Both worst paths are combinational from an input port to an output port: the load pipe's stage-2 tag compare into the replay-queue update, and the ACE master's compare of request and RACK lines into every channel ready (``doc/timing.rst``). The replay queue, store-merge buffer, main pipe and the L2 main pipe were not placed on this RTL, and no unit has been routed.
 - Snoop line buffers: the snoop unit holds CD data in three line buffers taken at dispatch instead of one per AC slot. An SC that succeeded without its reservation was once seen with three buffers in ``top_rand_c2`` (seed 102) and its cause was never found. It was not seen again in that test, 15 more seeds of the two-core random test and 6 of the four-core atomics test, nor in the build-0, build-2 and build-4 random and long tests of ``tests.list`` run before the buffers went in. ``top_long_busy`` and ``top_long_reset``, which failed with the three buffers before the load-order fixes, pass.
 - Synthesis: the L2 default build synthesizes (345,939 cells on 9a83027) but fails 2.5 ns before placement, worst setup slack -2,810.9 ps at WC (``doc/timing.rst``). Most of it is the unbuffered reset-sweep net to the tag macros, but an MSHR valid bit through the main pipe's arbitration, commit and snoop answer into the snoop line buffers fails by 72.8 ps in logic alone.
 - Layout: ``make pnr`` has not been run to completion for any block. The L1 default is about 259,000 cells, past the 40,000 at which units are laid out one by one. On the RTL of 4087157 only the bank write queue (+934 ps) and the main pipe were taken to global placement (``doc/timing.rst``), and the main pipe needs 12% utilization for its 5,484 pins. The MSHR file was routed earlier with no router DRC violations, but its post-route timing was not reported. Units that take type parameters need build wrappers before the flow can take them, and the data array (about 62,000 cells) must be split first.

@@ -56,7 +56,7 @@ What works today, in the L1 variant, as exercised by the tests in `dv/`:
 - A stride prefetcher with several streams, trained on demand misses, as the lowest main-pipe source. It keeps a reserve of MSHRs for demand misses and drops a prefetch that cannot proceed.
 - The default and the L1 corner builds run the random suite, short runs and runs of 20,000 core operations, with the failures listed in the known issues.
 
-The L2 variant runs GetShared, GetUnique and Upgrade, Puts, L2 victims and ACE snoops. A snoop probes the L1s in the cycle after its AC handshake, in parallel with the lookup, and probes again an L1 granted the line since. A freed MSHR wakes one waiting acquire. Tag and data errors are repaired by a main-pipe operation that the accesses and the background scrubber post, and each is logged with its class, source, address and syndrome. The whole-cache flush by set and way probes the L1s first. CBOs from the inner port probe the L1s first and then write the line back and issue CleanShared or CleanInvalid. NC and device accesses from the inner port go through the ACE bypass with per-ID order and exclusives. The prefetcher is not connected in the L2, and the flush with INVALIDATE 0 writes dirty lines back and invalidates them instead of keeping them. Open failures and missing features are listed in `doc/known_issues.rst`.
+The L2 variant runs GetShared, GetUnique and Upgrade, Puts, L2 victims and ACE snoops. A snoop probes the L1s in the cycle after its AC handshake, in parallel with the lookup, and probes again an L1 granted the line since. A freed MSHR wakes one waiting acquire. Tag and data errors are repaired by a main-pipe operation that the accesses and the background scrubber post, and each is logged with its class, source, address and syndrome. The whole-cache flush by set and way probes the L1s first. CBOs from the inner port probe the L1s first and then write the line back and issue CleanShared or CleanInvalid. NC and device accesses from the inner port go through the ACE bypass with per-ID order and exclusives. The stride prefetcher is the L2 main pipe's prefetch source, trained on acquire misses, and the flush with INVALIDATE 0 writes dirty lines with WriteClean and keeps them. Open failures and missing features are listed in `doc/known_issues.rst`.
 
 ## Measured results
 

@@ -19,12 +19,8 @@ Failing tests
      - a snoop to a line that is dirty in the L2 and in no L1 (after a PutDirty) is answered 9 cycles after AC against 8, for every snoop type. Lines held clean by the L2 alone, or by an L1, are answered within 8. The PutDirty that sets the case up is still in main-pipe stage 1 or 2 at the AC handshake, and the snoop's early probes are held back from any line with an operation in those stages, so they leave a cycle later from the probe table. Letting early probes pass a Put gave 8 cycles in this test, but random runs at build 5 (seeds 502 and 503) then stopped on a second ACE transaction to one line, so that change was taken back
    * - ``l2tb_snoop_busy_b1``
      - under saturating inner-port traffic the worst CR comes 49 cycles after AC against 32 in the last full run (42 and 59 in earlier runs), with the L1s answering probes within 3 cycles when no Put is queued ahead of the answer. Traced at seed 13, the worst case is a ReadShared of a line that one L1 holds Unique: its early probe job is not opened, it meets another probe job of the line in stage 2 and is parked, its retry reaches stage 2 again 13 cycles later, its probe to the L1 leaves 8 cycles after that decision (not separated: an unacknowledged grant of the line to that L1 or a busy probe channel), and the CR follows the L1's data by 9 cycles because the data must first be merged into the line by a main-pipe operation, which may enter only when stages 1 to 3 hold no other data write
-   * - ``l2tb_rand_full_b5_s505``
-     - with CBOs and NC accesses in the mix, a load of an L1 returned the zeros of a younger Zero of the same L1. That was the testbench's L1 agent, which let a load perform in the cycle a Zero grant performed its zeros, and it is fixed. The test has not been run at build 5 since, so it stays on the list until it passes there
-   * - ``l2tb_flush_keep_b1``
-     - a whole-cache flush with INVALIDATE 0 must keep the lines it cleans, as the FLUSH register gives, so a later Get of a line the L2 held is a hit. The check examines eight lines set up in sets of their own just before a clean flush of L2 0. In the last run (seed 46) the four clean lines were hits, but the two lines dirty in the L2 and the two dirty in an L1 were written back and invalidated, so their next Get fetched them again. Keeping dirty lines with INVALIDATE 0 is not built in the L2
    * - ``l2tb_ecc_double_rand_b1``
-     - with double-bit flips under random traffic the inclusion check fails from cycle 3374 of seed 45: L1 1 keeps a Shared copy of line 0x240140 that L2 0 does not hold on ACE. In the trace, L2 0 held the line with L1 0 and L1 1 sharing it, a snoop from L2 1 took it with an error (L2 1's fill was answered ``DZ_ERR_BUS`` at cycle 3188), and an Upgrade from L1 1 was granted with ``DZ_ERR_ECC`` at cycle 3362, after which L1 1 kept its Shared copy. Whether the snoop answer of a line with an uncorrectable word, the repair that follows it, or the check's model of a line left with an error is wrong has not been decided
+     - with double-bit flips under random traffic the inclusion check fails from cycle 3374 of seed 45: L1 1 keeps a Shared copy of line 0x240140 that L2 0 does not hold on ACE. In the trace, L2 0 held the line with L1 0 and L1 1 sharing it, a snoop from L2 1 took it with an error (L2 1's fill was answered ``DZ_ERR_BUS`` at cycle 3188), and an Upgrade from L1 1 was granted with ``DZ_ERR_ECC`` at cycle 3362, after which L1 1 kept its Shared copy. Whether the snoop answer of a line with an uncorrectable word, the repair that follows it, or the check's model of a line left with an error is wrong has not been decided. On the RTL with the L2 poisoned Shared state, seed 45 no longer fails the inclusion check. It reports a double-bit error in a word of L2 0 read without an error logged at cycle 3096, and stops at cycle 36,835 on the eviction buffer's assertion against a poisoned line given to a write, which is the L2 victim read listed below. Not traced further
 
 Cover points not hit
 ====================
@@ -40,13 +36,14 @@ In the last full ``make test`` (one ``.ci/run`` in a fresh clone), build 0 hit 5
 Not built or not measured
 =========================
 
-- L2: inner-port CBOs are tested from the ports by ``l2tb_cbo_b1`` (one CBO at a time, each line state set up first) and the random mix, which fails as listed above, and ``dz_inner_cbo`` by the unit tests ``inner_cbo_*``. No test snoops a line between its WriteClean and the WriteClean's AWVALID, sends two CBOs at once, or returns an error to a CBO's write or broadcast, so those outcomes are checked only by reading. Another CBO waits for the open one by retrying in the acquire queue, not by a wake-up, and acquires of the CBO's line retry the same way. NC and device acquires are tested from the ports by ``l2tb_uncached_b1`` (loads, stores and LR/SC pairs of up to 8 bytes, several in flight per L1, with the order of reads and writes of one ID checked on ACE) and the random mix. No test sends an access wider than the ACE bus or an R or B error to them, and ``dz_inner_uncached`` has no unit test of its own. The stride prefetcher is not connected in the L2, so PF_CTRL and CTRL.PF_EN are left out of the L2 register map. Snoops that wait for the B of an eviction entry, and acquires that wait for a Put still in flight, are retried rather than woken. The snoop CR latency of 8 cycles is measured only at the default build, with L1 answers whose last transfer comes 2 cycles after the probe (``l2_smoke_b1``). At build 5 a four-beat answer with data takes longer than the assumed 3 cycles, and CR comes 9 cycles after AC.
+- L2: inner-port CBOs are tested from the ports by ``l2tb_cbo_b1`` (one CBO at a time, each line state set up first) and the random mix, which fails as listed above, and ``dz_inner_cbo`` by the unit tests ``inner_cbo_*``. No test snoops a line between its WriteClean and the WriteClean's AWVALID, sends two CBOs at once, or returns an error to a CBO's write or broadcast, so those outcomes are checked only by reading. Another CBO waits for the open one by retrying in the acquire queue, not by a wake-up, and acquires of the CBO's line retry the same way. NC and device acquires are tested from the ports by ``l2tb_uncached_b1`` (loads, stores and LR/SC pairs of up to 8 bytes, several in flight per L1, with the order of reads and writes of one ID checked on ACE) and the random mix. No test sends an access wider than the ACE bus or an R or B error to them, and ``dz_inner_uncached`` has no unit test of its own. Snoops that wait for the B of an eviction entry, and acquires that wait for a Put still in flight, are retried rather than woken. The snoop CR latency of 8 cycles is measured only at the default build, with L1 answers whose last transfer comes 2 cycles after the probe (``l2_smoke_b1``). At build 5 a four-beat answer with data takes longer than the assumed 3 cycles, and CR comes 9 cycles after AC.
 - L2 snoops: poisoned probe answers and an uncorrectable word in the L2's copy are tested by ``l2tb_s6_poison_b1``. No test fills the probe table so that a snoop waits for room. A snoop that meets an acquire's or a victim's probe job of its line waits for it, which the random snoop tests reach, but no test counts how often.
 - L2 reliability: the repair, the scrubber and the whole-cache flush are tested by ``l2_ecc_flush_*`` only, with single-bit flips in busy sets, one double-bit flip of an idle tag entry and both flush modes. No test makes an L2 data word uncorrectable, so the poisoning of a dirty line, the invalidation of a clean one, the probe of its L1 copies before that, and the wait of a flush for a repair are checked only by reading. ``CTRL.ECC_CORR_EN`` clear is not tested in the L2.
 - L2 victims: an acquire's victim is read in stage 3, after its tag has been written Invalid and its way given to the fill, so a victim read that finds an uncorrectable word cannot be undone. The eviction buffer then gets poisoned words for a write, which its assertion rejects, and in a build without assertions the words would be written with their byte strobes off (memory keeps its older data for them). The scrubber narrows the window, but only a victim read in stage 1 or a cancellable allocation would close it.
 - L2 grants: an acquire whose line has an uncorrectable word is granted with ``DZ_ERR_ECC`` at once, as the specification states for the L2, where the L1 rule waits for the repair, refetches a clean line and answers without an error. The directory records the L1 as a holder of the errored grant, so the repair probes it before it invalidates the line.
-- L2 flush: with INVALIDATE 0 the specification's WriteClean with the line kept is not built, because the L2 has no eviction entry that keeps its line until the B yet. An L1 that may hold the line Unique is probed to Shared instead of clean, and a dirty line then leaves with WriteBack and is invalidated, after its L1 copies are probed with invalidate. No data is lost, but the line leaves the L2 and the L1s, and the ACE write is a WriteBack. The walk issues one operation at a time (about 5 cycles per set and way). CBOs from the inner port do not wait for a running flush.
-- L2 poisoned states: a repair that finds an uncorrectable word in a SharedDirty line poisons it as ``DZ_STATE_PD``, the state of a line held Unique, because the L2 main pipe does not use the Shared poisoned state ``DZ_STATE_PS`` yet. Snoops of such a line answer with WasUnique set.
+- L2 flush: with INVALIDATE 0 a dirty line is written with WriteClean and kept clean, as the FLUSH register gives, but an L1 that may hold the line Unique is probed to Shared, not with clean as the specification states, so that L1 loses its Unique permission. A line whose earlier WriteClean (of a CBO or of the flush) has no B yet makes the walk retry that way until the B. The walk issues one operation at a time (about 5 cycles per set and way). CBOs from the inner port do not wait for a running flush.
+- L2 prefetcher: connected since the L2 register map gained PF_CTRL and CTRL.PF_EN, and built at builds 1, 3 and 5. No test of the L2 top turns it on yet, so its training, its MSHR reserve, its drops and its installs are checked only by reading and by lint. Snoops and acquires of a line whose prefetch is pending see an ordinary ReadShared MSHR.
+- L2 poisoned states: a SharedDirty line poisoned by a repair, or by poisoned data from an L1 while the L2 holds it Shared, is held as ``DZ_STATE_PS`` and answers snoops with WasUnique clear, as in the L1. ``l2tb_s6_poison_b1`` reaches the repair case. No L2 test merges poisoned L1 data into a Shared line.
 - L2 Puts and probe answers that miss are dropped, also when the set has an uncorrectable tag entry that may hold their line. Reads of a poisoned line post a repair that finds nothing to do.
 - L2 acquires: the ``DZ_ERR_ECC`` answer for a set whose ways are all poisoned is tested by ``l2tb_ecc_set_poisoned_b1``. The acquire queue's wake-ups are checked by the unit tests ``l2_replay_*`` only, because the L2 tests keep one acquire per L1 in flight and never run out of MSHRs or ways.
 - L1 prefetcher: the shipped random test with prefetching on (``feat_pf_random``) uses the random mix of ``random`` only, and no test counts the prefetches that a random run issues. In the short random pool a stride rarely points at a line the test uses, so that run mainly checks that prefetching does no harm. The long tests place a run of consecutive lines in one page, where strides repeat. We ran the build-0 random and long tests of ``tests.list`` on a copy of the RTL whose CTRL reset value sets PF_EN. Every random test passed, and so did ``long_mix`` (seed 1001), ``long_atomics``, ``long_cbo``, ``long_busy``, ``long_errors`` and ``long_reset``. ``long_mix`` (seed 1002) and ``long_phantom`` failed then as they did without prefetching, and both pass with ``+pf_en`` on the RTL with the fresh-fill hold. ``long_nc`` (seed 1005) failed then with a load that returned a byte newer than a later load of the same core saw, on a line in a page with two pool lines, where no stride repeats and nothing is prefetched. With the ``+pf_en`` plusarg, which sets PF_EN from the testbench, ``long_nc`` passes at build 0 with seed 1005 on the RTL of 4722bee and later, and with seed 1015 on the RTL with the fresh-fill hold in victim choice. The seed-1005 run is in the suite as ``top_long_nc_pf``. The cause of the earlier failure was not traced, so it may only have moved out of these seeds. Prefetches are dropped, never retried, and nothing measures how many are dropped.
@@ -62,7 +59,7 @@ Not built or not measured
 - Timing of the main pipe's stage-3 data check: an access whose data read finds an error is still cancelled in stage 3, but the cancel no longer reaches the stage-2 decision or a RAM enable or address. Stage 2 counts a stage-3 allocation before the check, and a cancelled operation writes its tag with the old state. In ``make synth`` of 952d2b7 (Timing and layout, With the stage-3 cancel change) the decode no longer fails, but its paths to the MSHR free count (through the MSHR command that the cancel withholds) and to the write data of both tag copies (through the state that the cancel selects and the tag SECDED encoder) keep less than the 250 ps margin. Encoding both candidate tag words ahead of the check, and letting the MSHR file count an allocation before it, would take the decode off these ends as well. Neither is built.
 - The worst L1 path in the same run fails (-363.9 ps as synthesized, -185.5 ps with resized drivers, no wires). It runs from the main tag RAM read through the tag SECDED decode, the stage-2 tag compare and victim choice and the main-pipe read enable to the data macro address, and it does not pass through the stage-3 check. Each bank's address multiplexer picks the main-pipe set when the main pipe reads that bank, and whether it reads depends on the tag compare. Selecting the address from the registered bank claim would take the compare off this path, but the load pipe would then lose every claimed bank, also when the main pipe does not read it, and that cost to the load rate has not been measured. It is not built.
 - A load whose word is uncorrectable in a line that is not poisoned replays until its repair has run. The repair goes ahead of every main-pipe source except fill installs, but the specification gives no bound for that wait.
-- The L2 has no poisoned Shared state. A fill answered with PassDirty, IsShared and an error installs the line poisoned Unique there, and only an L1 repair keeps the Shared attribute of a line it poisons.
+- In the L2 a fill answered with PassDirty, IsShared and an error installs the line poisoned Unique, although other caches may hold it Shared (the L1 installs it poisoned Shared). The L2 keeps the Shared attribute only for a line that a repair, or a merge of poisoned L1 data, poisons while it is held Shared.
 - The top-level monitor accepts, for any snoop whose CR follows an AW of its line, an answer from the line as it was before that write, without checking that the snoop came before AWVALID. With R errors on, stores that a failed fill may have dropped are counted as possibly dropped, which weakens the load checks of those runs. The store-merge-buffer-full and replay-queue-full cover points are read from a held-off store or load channel, which stands in for them.
 - ECC at the top level: errors are injected by a testbench backdoor into the behavioral SRAM models (see the verification notes). The random ECC tests cannot tell which injected flips a hit consumed, so they check that no error is returned as good data and count the reports per set, not per flip.
 - Timing: the whole-L1 ``make synth`` run on 4722bee fails 2.5 ns at the slow corner without wires, worst setup slack -320.6 ps with 812 failing endpoints in 8 groups, hold +30.8 ps (``doc/timing.rst``). The worst group (768 endpoints) runs from the main tag RAM through the tag check and compare, the stage-2 lookup and decision and the bank select of the data array to the data macros' address pins in one cycle. The other seven are the stage-3 ECC cancel above, now failing by 128.6 to 197.9 ps. Neither is fixed in this RTL.

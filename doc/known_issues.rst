@@ -55,8 +55,9 @@ Not built or not measured
 - L1 wake-ups: the atomics unit, the maintenance engine and the replay queue take an MSHR or eviction completion of the last three cycles as the completion they were told to wait for. When the index was freed and reused within those cycles, the waiter retries once too early and then waits again. The maintenance engine excludes an eviction entry that its own CBO allocated, because there a wrong wake-up answered the CBO before its write.
 - Second review S2 in the L2 top: the probe table's reprobe of a grant made after an early probe is unit-tested, and ``l2tb_s2_grant_after_probe_b1`` sends invalidating snoops 0 to 15 cycles after an L1's request of a line the L2 holds, and counts the grants whose first beat falls between the AC handshake and the CR (6 of 16 in the last run). The inclusion checks then cover the reprobe. The probe table's unit test runs the early-probe mode without the stage-4 answer, which only the L2 tests reach.
 - Second review S3: a fill answered with PassDirty and an error installs the line poisoned (``top_m_poisoned_fill_store``, unit test ``mshr_*``), and ``feat_flush_poison`` flushes and cleans a poisoned line. The ACE checker learns that a line is poisoned only from such a fill or from a snoop answer with Error that keeps a dirty line, because poisoning itself is not seen at the ports. A Unique line that may be dirty and answers with Error and keeps its copy stays only possibly dirty in the checker, because a clean line with an uncorrectable word answers the same bits.
-- ECC repairs in the L1 main pipe (the repair and scrub operation, tag repair from the other copy, poisoned ways, cancelled accesses and the error events) have no unit test of their own. They are checked at the top level by the ECC feature tests.
-- A main-pipe access that reads an uncorrectable word is cancelled in stage 3 from the decoded data, and a repair's tag write and corrected-line write are chosen there too. This puts the data-RAM read and SECDED decode in front of the next main-pipe read enable and the data macro address. In ``make synth`` of fa94b6f it is the worst path, +160.8 ps at the slow corner without wires, less than the 10% of the period we keep as margin after synthesis (``doc/timing.rst``), and we expect it to fail after placement. Moving the cancel one stage later needs a fifth main-pipe stage: the same-set interlock must then cover stage 3, stage-4 tag writes must be bypassed to stage 1, and MSHR and eviction-entry allocations must all move to stage 4 so that the MSHR file still takes one command a cycle, which adds a cycle to the MSHR retirement bound and to the snoop answer. Reading all ways of the line in stage 1 instead would take the decode and the compare off those paths without a new stage, at the cost of four times the main-pipe read energy and a bank write-queue lookup of every way. Neither is built.
+- ECC repairs in the L1 main pipe are checked at the top level by the ECC feature tests. The unit test ``pipe_main`` covers only part of them: a store whose dirty victim reads with an error, the miss behind it, and a scrub of one way with no error, a correctable word and an uncorrectable one in clean and dirty lines. Tag repair from the other copy, poisoned ways, cancelled hits and the tag error events have no unit test.
+- Timing of the main pipe's stage-3 data check: an access whose data read finds an error is still cancelled in stage 3, but the cancel no longer reaches the stage-2 decision or a RAM enable or address. Stage 2 counts a stage-3 allocation before the check, and a cancelled operation writes its tag with the old state. In ``make synth`` of 952d2b7 (Timing and layout, With the stage-3 cancel change) the decode no longer fails, but its paths to the MSHR free count (through the MSHR command that the cancel withholds) and to the write data of both tag copies (through the state that the cancel selects and the tag SECDED encoder) keep less than the 250 ps margin. Encoding both candidate tag words ahead of the check, and letting the MSHR file count an allocation before it, would take the decode off these ends as well. Neither is built.
+- The worst L1 path in the same run fails (-363.9 ps as synthesized, -185.5 ps with resized drivers, no wires). It runs from the main tag RAM read through the tag SECDED decode, the stage-2 tag compare and victim choice and the main-pipe read enable to the data macro address, and it does not pass through the stage-3 check. Each bank's address multiplexer picks the main-pipe set when the main pipe reads that bank, and whether it reads depends on the tag compare. Selecting the address from the registered bank claim would take the compare off this path, but the load pipe would then lose every claimed bank, also when the main pipe does not read it, and that cost to the load rate has not been measured. It is not built.
 - A load whose word is uncorrectable in a line that is not poisoned replays until its repair has run. The repair goes ahead of every main-pipe source except fill installs, but the specification gives no bound for that wait.
 - In the L2 a fill answered with PassDirty, IsShared and an error installs the line poisoned Unique, although other caches may hold it Shared (the L1 installs it poisoned Shared). The L2 keeps the Shared attribute only for a line that a repair, or a merge of poisoned L1 data, poisons while it is held Shared.
 - The top-level monitor accepts, for any snoop whose CR follows an AW of its line, an answer from the line as it was before that write, without checking that the snoop came before AWVALID. With R errors on, stores that a failed fill may have dropped are counted as possibly dropped, which weakens the load checks of those runs. The store-merge-buffer-full and replay-queue-full cover points are read from a held-off store or load channel, which stands in for them.
@@ -67,7 +68,7 @@ Not built or not measured
 - Synthesis: the L2 default build synthesizes (345,939 cells on 9a83027) but fails 2.5 ns before placement, worst setup slack -2,810.9 ps at WC (``doc/timing.rst``). Most of it is the unbuffered reset-sweep net to the tag macros, but an MSHR valid bit through the main pipe's arbitration, commit and snoop answer into the snoop line buffers fails by 72.8 ps in logic alone.
 - Layout: ``make pnr`` has not been run to completion for any block. The L1 default is about 259,000 cells, past the 40,000 at which units are laid out one by one. On the RTL of 4087157 only the bank write queue (+934 ps) and the main pipe were taken to global placement (``doc/timing.rst``), and the main pipe needs 12% utilization for its 5,484 pins. The MSHR file was routed earlier with no router DRC violations, but its post-route timing was not reported. Units that take type parameters need build wrappers before the flow can take them, and the data array (about 62,000 cells) must be split first.
 - CI time: one ``.ci/run`` in a fresh clone with an empty HOME took 22 minutes 16 seconds of wall clock on the 8-core development machine, with one hand-run mutant check beside it for its first ten minutes (lint, elab and formal about 5 minutes, then the mutants beside the tests, the tests 17 minutes). A machine with fewer cores takes longer in proportion.
-- Line and branch coverage was measured once, at build 0 on the L1 (91.1% of lines, 97.0% of branches, ``verification.rst``), not at the corner builds and not for the L2, and ``.ci/run`` does not run it. Verilator counts no points on continuous assignments, so the figure covers procedural code only, and toggle coverage was not measured. Mutant rows 6, 11 and 19 are held out of CI for want of a test that catches them (``doc/mutants.rst``). The draw put no row on the scrubber (``dz_data_scrub``), so it has no mutant row.
+- Line and branch coverage was measured once, at build 0 on the L1 (91.1% of lines, 97.0% of branches, ``verification.rst``), not at the corner builds and not for the L2, and ``.ci/run`` does not run it. Verilator counts no points on continuous assignments, so the figure covers procedural code only, and toggle coverage was not measured. Mutant rows 11 and 19 are held out of CI for want of a test that catches them (``doc/mutants.rst``). The draw put no row on the scrubber (``dz_data_scrub``), so it has no mutant row.
 - The RACK bound of the specification (RACK and WACK) is asserted in the ACE master of every L1 simulation, from the ports' handshakes, and the testbench's ACE checker holds every read of an L1 to it in every top-level test. It stands in at the ports for the MSHR retirement bound of the pipeline model (4 cycles), which is far tighter and is asserted only in the MSHR file, so a retirement a few cycles late is not caught at the ports. The bound holds only while the bank write queues take fill words and MakeUnique installs within a few cycles.
 - The replay queue's same-word load order (a load waits for older loads of its core word) is asserted by the queue itself in simulation, which the unit test ``pipe_replay`` (one case of three loads of one word) and every top-level test run. The proof harness does not check it, because the assertion keeps an allocation counter that only simulation can afford.
 - The L1 and L2 tops repeat large wiring blocks (the instantiation of the shared units), and the L2 main pipe (``dz_pipe_l2_main_lookup.sv``) repeats parts of the lookup of the L1 main pipe. A shared unit-wiring layer would remove most of it.

@@ -279,6 +279,7 @@ module dz_pipe_main #(
     logic [Ways-1:0]     tag_mask;
     logic [TagBits-1:0]  tag_value;
     dz_state_e           tag_state;
+    dz_state_e           tag_old;         // written instead when stage 3 cancels the operation
     logic                plru_wr;
     logic [TreeBits-1:0] plru_bits;
     logic                data_rd;         // data arrives in stage 3

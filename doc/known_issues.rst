@@ -20,7 +20,7 @@ Failing tests
    * - ``l2tb_snoop_busy_b1``
      - under saturating inner-port traffic the worst CR comes 82 cycles after AC against 32 (seed 13) on the RTL with three snoop CD line buffers taken at dispatch. Just before that merge it came 42 cycles after AC with early probes passing a Put in main-pipe stages 1 and 2, and 49 without that (42 and 59 in earlier runs). The rise to 82 is not traced. The L1s answer probes within 3 cycles when no Put is queued ahead of the answer. Traced at seed 13 before the rise, the worst case is a ReadShared of a line that one L1 holds Unique: its early probe job is not opened (an early probe needs three of the four probe-table entries free), it meets another probe job of the line in stage 2 and is parked, its retry reaches stage 2 again 13 cycles later, its probe to the L1 leaves 8 cycles after that decision (not separated: an unacknowledged grant of the line to that L1 or a busy probe channel), and the CR follows the L1's data by 9 cycles because the data must first be merged into the line by a main-pipe operation, which may enter only when stages 1 to 3 hold no other data write
    * - ``l2tb_ecc_double_rand_b1``
-     - with double-bit flips under random traffic, seed 45 stops at cycle 5708 on the ACE checker: L2 1 holds line 0x100680 SharedDirty, a repair finds an uncorrectable word and poisons the line as ``DZ_STATE_PD``, the poisoned state of a Unique line (see the L2 poisoned states below), and a CleanInvalid snoop is then answered with WasUnique. The earlier inclusion failure of this seed (a ReadShared took a poisoned line that an L1 kept Shared) is fixed. Seeds 46 to 51, which the list does not run, also report double-bit errors read without an error logged, not traced
+     - with double-bit flips under random traffic, seed 45 reports double-bit errors read without an error logged (first at cycle 3096, word 0x1e0028 of L2 0) on the RTL with the poisoned Shared state in the L2. Before that merge it stopped at cycle 5708 on a SharedDirty line poisoned as ``DZ_STATE_PD``, and its earlier inclusion failure (a ReadShared took a poisoned line that an L1 kept Shared) is fixed. Not yet traced
 
 Cover points not hit
 ====================

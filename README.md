@@ -76,11 +76,13 @@ Every figure below was printed by the make target in its row, at the default bui
 | strided load stream, 48 dependent loads 128 bytes apart, 60-cycle reads | no target | 4,128 cycles with prefetching off, 2,752 on | `make test` (`feat_pf_stream`) |
 | injected single-bit errors corrected with no data difference (L2) | every one | met: 172 injected (134 data, 38 tag), 96 read while in error, no data difference | `make test` (`l2tb_ecc_single_b1`) |
 | injected double-bit errors reported (L2, directed) | every one | met: 8 injected, 8 reported | `make test` (`l2tb_ecc_double_b1`) |
-| worst setup slack at 2.5 ns, L1 default, slow corner, after synthesis (no wires) | 0 ps or better | +160.8 ps (259,394 cells) on RTL of commit fa94b6f; later RTL changes are not synthesized as a whole | `make synth` |
+| worst setup slack at 2.5 ns, L1 default, slow corner, after synthesis (no wires) | 0 ps or better | -363.9 ps as synthesized, -185.5 ps after the resizer pass (245,917 cells) on RTL of commit 952d2b7, 980 endpoints in 4 groups, all from the main tag RAM through the tag compare and the main-pipe decision to the data array's address and enable in one cycle (missed). Later RTL is not synthesized as a whole | `make synth` |
 | worst hold slack, L1 default, fast corner, ideal clock | 0 ps or better | +30.8 ps on the same run | `make synth` |
 | worst setup slack at 2.5 ns, L2 default, slow corner, after synthesis (no wires) | 0 ps or better | -2,810.9 ps (345,939 cells) on RTL of commit 9a83027, mostly the unbuffered reset-sweep net; a 72.8 ps failure is in logic (missed) | `make synth` |
 
-The missed figures are in `doc/known_issues.rst`. No block has been laid out. Global placement has been run for the bank write queue only (`doc/timing.rst`).
+| L1 line coverage / branch coverage, build 0, 61 top-level and 22 unit tests | 90% / 90% | 91.1% / 97.0% on RTL of commit 3b2677a (procedural code only, Verilator puts no points on continuous assignments) | `make coverage` |
+
+The missed figures are in `doc/known_issues.rst`. No block has been laid out. Global placement (`make pnr PNR_STAGE=gp`, wires estimated from the placement, before timing repair) has been run unit by unit at the L1 default for the bank write queue (+1,003.3 ps), snoop unit (+797.2 ps), tag array (+503.2 ps), eviction buffer (+374.8 ps), MSHR file (+314.2 ps), load pipe (+237.4 ps) and ACE master (+217.2 ps), the last two under the 250 ps margin we keep at that stage. The main pipe, replay queue, store-merge buffer and L2 main pipe have not been placed (`doc/timing.rst`).
 
 ## Build and test
 
@@ -94,6 +96,6 @@ make ci
 - `make lint` runs Verilator `-Wall` and slang on every primitive and on both tops at every shipped build. Waivers, each with its reason, are in `rtl/lint/verilator.vlt`.
 - `make test` runs every test in `dv/**/tests.list` and prints `N passed, N failed`. Tests marked `known` are listed in `doc/known_issues.rst` and don't fail the run.
 - `make elab` reads each build with Yosys and fails on an unintended latch, a combinational loop, or an undriven or multiply driven net.
-- `make formal` runs the SymbiYosys proofs (`doc/formal.rst`) and `make mutants` the planted-fault runs (`doc/mutants.rst`). `make coverage` measures line and branch coverage, `make model` runs the rumur protocol models, and `make synth` and `make pnr` the OpenROAD flow on ASAP7. The L1 default build is about 259,000 cells, past 40,000, so `make pnr` lays the L1 out unit by unit at the default build from one configuration and constraint file (see `doc/timing.rst`). No block has been taken through the whole layout flow yet.
+- `make formal` runs the SymbiYosys proofs (`doc/formal.rst`) and `make mutants` the planted-fault runs (`doc/mutants.rst`). `make coverage` measures line and branch coverage of the build-0 L1 tests (outside `make ci`), `make model` runs the rumur protocol models, and `make synth` and `make pnr` the OpenROAD flow on ASAP7. The L1 default build is about 246,000 cells, past 40,000, so `make pnr` lays the L1 out unit by unit at the default build from one configuration and constraint file (see `doc/timing.rst`). No block has been taken through the whole layout flow yet.
 
 The specification is `doc/interface.rst`. The design notes are in `doc/architecture.rst`, the review findings in `doc/design_review.rst`, and the verification plan in `doc/verification.rst`.

@@ -36,6 +36,8 @@ In the last full ``make test`` (one ``.ci/run`` in a fresh clone), build 0 hit 5
 Not built or not measured
 =========================
 
+- L1 core port: an NC or device SC with the release annotation goes straight to the ACE bypass. It does not wait for earlier cacheable stores to be performed and does not report an earlier failed posted store, which the core-port rules require of a release atomic. Only a fence before it gives that order today.
+- L1 core port: the specification does not say what an AMO to NC or device memory does. The core-port front end sends it to the ACE bypass, which has an assertion against it. In a build without assertions the bypass would post it as a plain store and never answer it, so the core would wait for ever. No test sends one. Answering it at once with ``DZ_ERR_BUS`` and no effect is the intended fix, and the specification needs that sentence with it.
 - L2: inner-port CBOs are tested from the ports by ``l2tb_cbo_b1`` (one CBO at a time, each line state set up first) and the random mix, which fails as listed above, and ``dz_inner_cbo`` by the unit tests ``inner_cbo_*``. No test snoops a line between its WriteClean and the WriteClean's AWVALID, sends two CBOs at once, or returns an error to a CBO's write or broadcast, so those outcomes are checked only by reading. Another CBO waits for the open one by retrying in the acquire queue, not by a wake-up, and acquires of the CBO's line retry the same way. NC and device acquires are tested from the ports by ``l2tb_uncached_b1`` (loads, stores and LR/SC pairs of up to 8 bytes, several in flight per L1, with the order of reads and writes of one ID checked on ACE) and the random mix. No test sends an access wider than the ACE bus or an R or B error to them, and ``dz_inner_uncached`` has no unit test of its own. Snoops that wait for the B of an eviction entry, and acquires that wait for a Put still in flight, are retried rather than woken. The snoop CR latency of 8 cycles is measured only at the default build, with L1 answers whose last transfer comes 2 cycles after the probe (``l2_smoke_b1``). At build 5 a four-beat answer with data takes longer than the assumed 3 cycles, and CR comes 9 cycles after AC.
 - L2 snoops: poisoned probe answers and an uncorrectable word in the L2's copy are tested by ``l2tb_s6_poison_b1``. No test fills the probe table so that a snoop waits for room. A snoop that meets an acquire's or a victim's probe job of its line waits for it, which the random snoop tests reach, but no test counts how often.
 - L2 reliability: the repair, the scrubber and the whole-cache flush are tested by ``l2_ecc_flush_*`` only, with single-bit flips in busy sets, one double-bit flip of an idle tag entry and both flush modes. No test makes an L2 data word uncorrectable, so the poisoning of a dirty line, the invalidation of a clean one, the probe of its L1 copies before that, and the wait of a flush for a repair are checked only by reading. ``CTRL.ECC_CORR_EN`` clear is not tested in the L2.

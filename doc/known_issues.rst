@@ -21,6 +21,10 @@ Failing tests
      - under saturating inner-port traffic the worst CR comes 49 cycles after AC against 32 in the last full run (42 and 59 in earlier runs), with the L1s answering probes within 3 cycles when no Put is queued ahead of the answer. Traced at seed 13, the worst case is a ReadShared of a line that one L1 holds Unique: its early probe job is not opened, it meets another probe job of the line in stage 2 and is parked, its retry reaches stage 2 again 13 cycles later, its probe to the L1 leaves 8 cycles after that decision (not separated: an unacknowledged grant of the line to that L1 or a busy probe channel), and the CR follows the L1's data by 9 cycles because the data must first be merged into the line by a main-pipe operation, which may enter only when stages 1 to 3 hold no other data write
    * - ``l2tb_rand_full_b5_s505``
      - with CBOs and NC accesses in the mix, a load of an L1 returned the zeros of a younger Zero of the same L1. That was the testbench's L1 agent, which let a load perform in the cycle a Zero grant performed its zeros, and it is fixed. The test has not been run at build 5 since, so it stays on the list until it passes there
+   * - ``l2tb_rand_full_b1_s1113``
+     - a CBO Clean of a line that the L2 holds dirty and no L1 holds is acknowledged without error at cycle 14436 with no WriteClean and no CleanShared, while a CleanShared snoop that met the line (AC at 14418) passes the dirty data only at 14439, so memory at the acknowledge holds an older version. The specification requires the CBO to issue CleanShared before its acknowledge when a snoop takes the dirty data ahead of the WriteClean
+   * - ``l2tb_rand_reset_full_b1_s1122``
+     - a grant carries stale data (cycle 16871, line 0x120000): an acquire probed an L1 while a CleanShared snoop's probe job of the same line was open, the L1 answered the acquire's probe with newer dirty data than it gave the snoop, and the snoop's older data ended in the line, which was granted and then passed on a later snoop. The reset in the run is long before
    * - ``l2tb_flush_keep_b1``
      - a whole-cache flush with INVALIDATE 0 must keep the lines it cleans, as the FLUSH register gives, so a later Get of a line the L2 held is a hit. The check examines eight lines set up in sets of their own just before a clean flush of L2 0. In the last run (seed 46) the four clean lines were hits, but the two lines dirty in the L2 and the two dirty in an L1 were written back and invalidated, so their next Get fetched them again. Keeping dirty lines with INVALIDATE 0 is not built in the L2
    * - ``l2tb_ecc_double_rand_b1``

@@ -59,7 +59,7 @@ L2 top-level testbench
 ``dv/l2tb/dz_l2tb_top.sv`` builds two to four L2 caches of one configuration on the behavioral interconnect, with a behavioral L1 agent on every inner port (``dv/l2tb/dz_l2tb_l1.sv``). ``dv/l2tb/run_l2tb.sh`` builds it once per build and L2 count and selects the test by plusarg. It reuses the interconnect and its checker, the ACE monitor, the reference model and the scoreboard of the L1 testbench, with one scoreboard core per L1 agent.
 
 - Each agent keeps its own line states and data. It performs random loads and stores on its copy, sends GetShared, GetUnique, Upgrade, Zero, Clean, Flush, Inval, UcRead and UcWrite, evicts with PutClean or PutDirty, acknowledges every data, Upgrade and Zero grant after zero to three cycles, and answers probes after a set or random delay. A Put already queued for the probed line leaves ahead of the answer on the release channel.
-- Loads go through the scoreboard like core loads. Every store makes a new version of its line, and every line the L2 hands over is checked against those versions: grant data must be the latest version, snoop data must be a version current between the AC handshake and the last CD beat, and memory after a CBO or a cleaning snoop round must hold a version at least as new as the request. Dirty data that another master's cleaning snoop passed reaches memory only when the interconnect resolves that round, which may come after the CBO's acknowledge, so after a CBO that data, held by the open round, is accepted too.
+- Loads go through the scoreboard like core loads. Every store makes a new version of its line, and every line the L2 hands over is checked against those versions: grant data must be the latest version, snoop data must be a version current between the AC handshake and the last CD beat, and memory after a CBO or a cleaning snoop round must hold a version at least as new as the request. Dirty data that a snoop passed reaches memory only when the interconnect resolves that snoop's round, which may come after the CBO's acknowledge, so the check after a CBO waits while a round of the line holds dirty data that has been passed. A snoop whose CR has not yet passed the data does not count.
 - At every grant and store no other L1 of any L2 may hold the line against the single-writer rule.
 - No line grant (data, Upgrade or Zero) may begin while a probe of that line to the same L1 waits for the last transfer of its answer, and no probe may reach an L1 between a grant of the line and its acknowledge.
 - Uncached requests run several at a time per agent, LR and SC among them. Each address keeps one ordering ID, so the scoreboard sees program order for it. On ACE a read and a write with one NC or device ID must never be outstanding together.
@@ -76,7 +76,7 @@ Inclusion is judged from the ports. For every L2 the testbench tracks from its A
 
 A clean line can leave an L2 without an ACE transaction, so the tracked L2 state is an upper bound. An L1 that keeps a line which its L2 dropped silently is therefore not seen until the next snoop, writeback or grant of that line.
 
-The tests are the random mix at builds 1, 3 and 5 with several seeds, with and without CBOs and uncached accesses, one seed per build with a reset in mid-traffic after which a request waits at every inner port for the first ready cycle, and the directed tests of the design-review cases R5, R7, R10, S2, S5, S6 and M1, of CBOs and of uncached accesses. The ECC tests inject single-bit errors under random traffic (every one must be corrected with no data difference), double-bit errors in clean and dirty lines (a clean line is fetched again, a dirty one is poisoned, and each is logged as UE_DATA), latent errors for the scrubber, and a set whose every way is poisoned. The flush test runs APB whole-cache flushes under random traffic and then checks memory after a clean flush and refetches after an invalidating one.
+The tests are the random mix at builds 1, 3 and 5 with several seeds, with and without CBOs and uncached accesses, longer runs of 2,000 and 3,000 operations per L1 at builds 1 and 5, one seed per build with a reset in mid-traffic after which a request waits at every inner port for the first ready cycle, and the directed tests of the design-review cases R5, R7, R10, S2, S5, S6 and M1, of CBOs and of uncached accesses. The ECC tests inject single-bit errors under random traffic (every one must be corrected with no data difference), double-bit errors in clean and dirty lines (a clean line is fetched again, a dirty one is poisoned, and each is logged as UE_DATA), latent errors for the scrubber, and a set whose every way is poisoned. The flush test runs APB whole-cache flushes under random traffic and then checks memory after a clean flush and refetches after an invalidating one.
 
 Feature tests
 =============

@@ -461,6 +461,17 @@
     end
   endfunction
 
+  // ERROR LIMIT
+  // A run stops once 40 errors are printed, because a broken line can keep the L1s probing and
+  // granting without end
+  always @(posedge clk) begin
+    if (errors >= 40) begin
+      $display("stopping after %0d errors", errors);
+      @(negedge clk);
+      prog.finish_test();
+    end
+  end
+
   // WATCHDOG
   // No grant, load, store or Put for HangCycles while an L1 has work is a hang
   always @(posedge clk) begin

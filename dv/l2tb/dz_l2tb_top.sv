@@ -176,36 +176,51 @@ module dz_l2tb_top #(
   );
 
   // Memory after a CBO: a version of the line at least as new as the request. Dirty data that a
-  // cleaning snoop passed reaches memory only when the interconnect resolves that snoop's round,
-  // which may come after the CBO's acknowledge, so such data held by an open round counts too.
-  function automatic bit ic_holds_version(addr_t line, longint from);
+  // snoop passed (PassDirty in its CR) is written to memory when the interconnect resolves that
+  // snoop's round, which may come after the CBO's acknowledge, so the check waits while such a
+  // round of the line is open. A CR that has not passed the data yet does not count.
+  function automatic bit ic_passing_dirty(addr_t line);
     for (int m = 0; m < int'(NumL2s); m++) begin
-      foreach (u_ic.rd_list[m][i]) begin
-        if (!u_ic.rd_list[m][i].resolved && u_ic.rd_list[m][i].have_data &&
-            u_ic.rd_list[m][i].data_dirty &&
-            addr_t'(u_ic.rd_list[m][i].line) == line &&
-            version_in_window(line, line_t'(u_ic.rd_list[m][i].snoop_data), from,
-                              longint'(cycle))) begin
+      foreach (u_ic.cd_wait[m][i]) begin
+        if (addr_t'(u_ic.cd_wait[m][i].addr) == line &&
+            (u_ic.cd_wait[m][i].cr[CrPassDirty] ||
+             (u_ic.cd_wait[m][i].parent != null && u_ic.cd_wait[m][i].parent.data_dirty))) begin
           return 1'b1;
         end
       end
+      foreach (u_ic.cr_wait[m][i]) begin
+        if (addr_t'(u_ic.cr_wait[m][i].addr) == line && u_ic.cr_wait[m][i].parent != null &&
+            u_ic.cr_wait[m][i].parent.data_dirty) return 1'b1;
+      end
+      foreach (u_ic.ac_q[m][i]) begin
+        if (addr_t'(u_ic.ac_q[m][i].addr) == line && u_ic.ac_q[m][i].parent != null &&
+            u_ic.ac_q[m][i].parent.data_dirty) return 1'b1;
+      end
+      if (u_ic.ac_cur[m] != null && addr_t'(u_ic.ac_cur[m].addr) == line &&
+          u_ic.ac_cur[m].parent != null && u_ic.ac_cur[m].parent.data_dirty) return 1'b1;
     end
     return 1'b0;
   endfunction
 
   always @(negedge clk) begin
+    mem_check_t waiting[$];
+    waiting.delete();
     while (mem_checks.size() != 0) begin
       mem_check_t c;
       line_t mem_line;
       c = mem_checks.pop_front();
       mem_line = line_t'(u_ic.mem_read_line(c.line[Cfg.pa_bits-1:0]));
       if (version_known(c.line) && !poisoned_line.exists(c.line) &&
-          !version_in_window(c.line, mem_line, c.from, longint'(cycle)) &&
-          !ic_holds_version(c.line, c.from)) begin
-        fail($sformatf("%s: memory holds %s, not a version since the request (latest %s)",
-                       c.what, line_hex(mem_line), line_hex(latest(c.line))));
+          !version_in_window(c.line, mem_line, c.from, longint'(cycle))) begin
+        if (ic_passing_dirty(c.line)) begin
+          waiting.push_back(c);
+        end else begin
+          fail($sformatf("%s: memory holds %s, not a version since the request (latest %s)",
+                         c.what, line_hex(mem_line), line_hex(latest(c.line))));
+        end
       end
     end
+    mem_checks = waiting;
   end
 
   // TEST PROGRAM

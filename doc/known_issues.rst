@@ -19,10 +19,8 @@ Failing tests
      - a snoop to a line that is dirty in the L2 and in no L1 (after a PutDirty) is answered 9 cycles after AC against 8, for every snoop type. Lines held clean by the L2 alone, or by an L1, are answered within 8. The PutDirty that sets the case up is still in main-pipe stage 1 or 2 at the AC handshake, and the snoop's early probes are held back from any line with an operation in those stages, so they leave a cycle later from the probe table. Letting early probes pass a Put gave 8 cycles in this test, but random runs at build 5 (seeds 502 and 503) then stopped on a second ACE transaction to one line, so that change was taken back
    * - ``l2tb_snoop_busy_b1``
      - under saturating inner-port traffic the worst CR comes 49 cycles after AC against 32 in the last full run (42 and 59 in earlier runs), with the L1s answering probes within 3 cycles when no Put is queued ahead of the answer. Traced at seed 13, the worst case is a ReadShared of a line that one L1 holds Unique: its early probe job is not opened, it meets another probe job of the line in stage 2 and is parked, its retry reaches stage 2 again 13 cycles later, its probe to the L1 leaves 8 cycles after that decision (not separated: an unacknowledged grant of the line to that L1 or a busy probe channel), and the CR follows the L1's data by 9 cycles because the data must first be merged into the line by a main-pipe operation, which may enter only when stages 1 to 3 hold no other data write
-   * - ``l2tb_rand_full_b5_s505``
-     - with CBOs and NC accesses in the mix, a load of an L1 returned the zeros of a younger Zero of the same L1. That was the testbench's L1 agent, which let a load perform in the cycle a Zero grant performed its zeros, and it is fixed. The test has not been run at build 5 since, so it stays on the list until it passes there
-   * - ``l2tb_rand_full_b1_s1113``
-     - a CBO Clean of a line that the L2 holds dirty and no L1 holds is acknowledged without error at cycle 14436 with no WriteClean and no CleanShared, while a CleanShared snoop that met the line (AC at 14418) passes the dirty data only at 14439, so memory at the acknowledge holds an older version. The specification requires the CBO to issue CleanShared before its acknowledge when a snoop takes the dirty data ahead of the WriteClean
+   * - ``l2tb_rand_full_b1_s1113``, ``l2tb_long_full_b5_s5112``
+     - a CBO Clean of a line that the L2 holds dirty and no L1 holds is acknowledged without error at cycle 14436 with no WriteClean and no CleanShared, while a CleanShared snoop that met the line (AC at 14418) passes the dirty data only at 14439, so memory at the acknowledge holds an older version. The specification requires the CBO to issue CleanShared before its acknowledge when a snoop takes the dirty data ahead of the WriteClean. Seed 5112 at build 5 shows the same at cycle 24346, where the dirty data came from the requesting L1's own probe answer
    * - ``l2tb_rand_reset_full_b1_s1122``
      - a grant carries stale data (cycle 16871, line 0x120000): an acquire probed an L1 while a CleanShared snoop's probe job of the same line was open, the L1 answered the acquire's probe with newer dirty data than it gave the snoop, and the snoop's older data ended in the line, which was granted and then passed on a later snoop. The reset in the run is long before
    * - ``l2tb_flush_keep_b1``

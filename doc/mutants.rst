@@ -191,6 +191,11 @@ Rows 6, 15, 20 and 27 are in ``dz_pipe_main_decide`` and ``dz_amo_unit``, which 
 - Row 27 survived the build-2 tests. At build 0 it is killed by ``top_long_cbo`` (run with ``scripts/run_mutants.py --ids 27`` on a copy of the table naming that test), which stops on the tag array's assertion against a write with an empty way mask when a snoop meets a WriteClean entry of a line in a way other than 0. It is in CI with that test.
 - Row 6 survived the same build-2 tests and the random ``phantom``, ``busy`` and ``stores`` mixes. The row stays out of CI. The line sends the merge command of a store that meets a pending MSHR of its line (set the upgrade flag of a ReadShared, or merge into a ReadUnique). Read in the RTL, without it the store still waits on that MSHR, is woken by its fill and then finds the line Shared or Unique and proceeds, issuing the same ACE transaction a few cycles later. No test at the ports can tell the two apart except by timing, and the specification states no such timing, so the row is a candidate for an equivalence waiver, which needs an ``eqy`` or ``mcy`` proof that was not made.
 
-Row 17, in the flush walk of ``dz_maint_engine``, is in CI with ``maint_flush_b0``, whose unit test checks that a flush visits every set and way once, in order, and ends only after its writebacks. Rows 11 and 19, in ``dz_pipe_l2_main_decide``, wait for tests at the L2 top level. Each top-level row costs one testbench build in ``make mutants``.
+Row 17, in the flush walk of ``dz_maint_engine``, is in CI with ``maint_flush_b0``, whose unit test checks that a flush visits every set and way once, in order, and ends only after its writebacks. Rows 11 and 19 are in ``dz_pipe_l2_main_decide``, which only the L2 top instantiates. Each was applied by hand, the way ``scripts/run_mutants.py`` applies it, to a build-1 L2 testbench, and also run with ``scripts/run_mutants.py --ids`` on a copy of the table naming an L2 test:
+
+- Row 19 (the directory bits left after a probe keep the probed L1s and clear the others) is killed by ``l2tb_rand_b1_s101``: at cycle 3105 an L1 holds a line that its L2 answered to a MakeInvalid snoop as not held, and the run stops at its 40-error limit. Before that limit was added the run kept the L1s probing until the wall-clock limit of ``scripts/run_mutants.py``. It is in CI with that test.
+- Row 11 (an acquire that collides in stage 2 is not retried) survived ``l2tb_rand_b1_s101``, ``l2tb_grant_after_answer_b1``, ``l2tb_s2_grant_after_probe_b1``, ``l2tb_r5_victim_dirty_b1``, ``l2tb_s5_put_before_answer_b1``, ``l2tb_cbo_b1``, ``l2tb_r7_put_behind_get_b1``, ``l2tb_r10_snoop_probe_b1``, ``l2tb_rand_full_b1_s105``, ``l2tb_rand_reset_b1_s104`` and ``l2tb_long_full_b1_s1111``, and ``l2tb_snoop_busy_b1`` failed only on its known latency target. The random runs ended in exactly as many cycles as on the unchanged RTL, so these tests probably never reach that collision. The row stays out of CI until a test reaches it.
+
+Each top-level row costs one testbench build in ``make mutants``.
 
 Rows 5, 25 and 30 were also run once by hand with ``--ids`` and were killed.

@@ -403,6 +403,8 @@ RACK and WACK
 
 RACK is a one-cycle pulse for every read transaction, in the order of the reads' last R handshakes. WACK is a one-cycle pulse for every write transaction, in the order of the B handshakes. For a coherent read, RACK is sent no earlier than the cycle after the new line state has been written, so a RACK can wait for the install of its own read and hold back the RACKs of later reads. An AR to a line is issued no earlier than the cycle in which the RACK of the previous read of that line is sent.
 
+The L1 sends the RACK of every read within 6 *D* + 13 cycles of its last R handshake. If that handshake is in cycle *t*, RACK is asserted in one of the cycles *t* + 1 to *t* + 6 *D* + 13. *D* is the depth of the RACK queue, 4 for lines of four or more ACE beats and 8 for lines of one or two beats, so the bound is 37 cycles at builds with four or more beats per line and 61 cycles at the others. Every last R beat takes a slot of the queue, which it gives back when its RACK is sent. A read whose last beat finds the queue full waits in the R buffer, so it can wait for the installs of the *D* reads ahead of it before it gets a slot, and for *D* more installs (of reads ahead of it, or behind it in the install arbitration) before its own. Installs enter the main pipe at least once every 3 cycles while one waits, and RACK follows the install's stage 0 by 5 cycles. With no other read waiting, RACK is asserted 7 cycles after the last R handshake. The L2 gives no such bound, because its installs also wait for room in the inner port's grant queue.
+
 At most one transaction per line is outstanding on ACE from one cache. A miss to a line that waits in the eviction buffer is issued after that line's B.
 
 Snoops
@@ -512,6 +514,8 @@ Where snoops meet local requests
 
 A WriteBack, WriteClean or Evict of a line is not issued on AW while a snoop of that line is waiting for its CR handshake. The CR of a snoop answered from the line, or from its eviction entry, therefore reaches the interconnect before the write.
 
+In the L1 a stream of snoops to one line cannot hold its write back without bound. Once snoops of its line have kept an eviction entry from AWVALID for 16 cycles, every snoop of that line whose AC handshake comes later is held in the snoop queue until the entry has raised AWVALID, and the write no longer waits for it. The write then waits only for the snoops of its line that were queued before, at most ``snoop_entries``, and for their CR handshakes. A held snoop is then answered as one that meets an eviction entry with AWVALID raised, after the B, and its CR, like every CR, leaves in AC order. This is the one case in which an AW of a line is issued while a snoop of that line waits for its CR handshake, and its CR then reports the line as it is after the write. One line is held at a time, so an entry whose line is not held waits for the entries held before it. The L2 does not hold snoops.
+
 A snoop never waits for data of this cache's own outstanding reads, so no cycle of waits forms through the interconnect.
 
 Requirements on the interconnect
@@ -589,11 +593,11 @@ Accesses that meet an error:
 
 A poisoned line stays resident and is never chosen as a victim. Every load, atomic and SC to it is answered with ``DZ_ERR_ECC``, a CBO clean, flush or invalidate of it returns ``DZ_ERR_ECC``, and the whole-cache flush leaves it in place. Each of these accesses logs POISON. A posted store drained into it writes its bytes, but a partly written 64-bit word stays uncorrectable, and the drain logs POISON. A snoop answers as the snoop table gives and logs POISON. Only CBO_ZERO, which writes the whole line, makes it good again.
 
-A way whose tag was lost in both copies is never a victim and never hits. Any access that misses in its set is answered with ``DZ_ERR_ECC`` (a posted store is dropped) and logs POISON, because the lost line may have been the one requested, and dirty. Either form of the whole-cache flush frees such a way and logs POISON. A set whose ways are all poisoned answers an access that misses in it the same way instead of making it wait.
+A way whose tag was lost in both copies is never a victim and never hits. Any access that misses in its set is answered with ``DZ_ERR_ECC`` and logs POISON, because the lost line may have been the one requested, and dirty. A posted store that misses there is dropped, and the next fence or release atomic returns ``DZ_ERR_BUS`` for it as for any failed posted store. Either form of the whole-cache flush frees such a way and logs POISON. A set whose ways are all poisoned answers an access that misses in it the same way instead of making it wait.
 
 Bus errors:
 
-- R errors (SLVERR, DECERR) on a line fill install nothing and answer every merged request with ``DZ_ERR_BUS``. A posted store whose fill failed is dropped and logged as a bus error. A fill answered with PassDirty and an error installs the line poisoned, and a waiting partial store to it is dropped and logged the same way.
+- R errors (SLVERR, DECERR) on a line fill install nothing and answer every merged request with ``DZ_ERR_BUS``. A posted store whose fill failed is dropped and logged as a bus error. A fill answered with PassDirty and an error installs the line poisoned, and a waiting partial store to it is dropped and logged the same way. In the L1, a ReadShared answered with PassDirty, IsShared and an error installs the line in the poisoned Shared state, the state of a line poisoned while SharedDirty (see Snoops), because other caches may still hold clean copies. The L2 installs such a line poisoned Unique.
 - B errors on WriteBack, WriteClean and NC writes are logged.
 
 When ``CTRL.ECC_CORR_EN`` is clear, returned data is still corrected, but repairs write no corrected line back. The error stays in the array, and each access and scrub that meets it logs it again. Uncorrectable errors are handled as above in both settings.
@@ -754,7 +758,7 @@ Ordering where requests meet
    * - Two loads to one address
      - their responses may come in any order. A later load never returns an older value of the address than an earlier load of the same core returned
    * - Store merged into a pending ReadShared
-     - the line is made Unique (CleanUnique after a Shared fill, or ReadUnique if the copy was lost) before the store is performed
+     - the line is made Unique (CleanUnique after a Shared fill, or ReadUnique if the copy was lost) before the store is performed. The CleanUnique is issued by the MSHR of the ReadShared, with its ARID, and that MSHR is not freed in between, so a miss that waits for a free MSHR does not take it
    * - Secondary miss to a pending line
      - merged into the line's MSHR. A load waits for the fill, and a store waits in the store-merge buffer
    * - Misses when every MSHR is busy

@@ -122,6 +122,7 @@ module dz_pipe_l2_main_lookup #(
     output logic [WayBits-1:0] s2_ce_way_o,
     output logic s2_ce_any_o,
     output logic [Ways-1:0] s2_probe_busy_o,
+    output logic [Ways-1:0] s2_write_busy_o,
     output logic s2_all_poisoned_o,
     output logic [WayBits-1:0] s2_victim_way_o,
     output logic s2_victim_any_o,
@@ -368,7 +369,7 @@ module dz_pipe_l2_main_lookup #(
       for (int unsigned entry = 0; entry < Cfg.evict_entries; entry++) begin
         s2_write_busy[way] |= ev_keep_i[entry] && (ev_line_i[entry] == {s2_tags[way], s2_set});
       end
-      s2_avail[way]  = !s2_rsv_q[way] && (s2_states[way] != DZ_STATE_PD) &&
+      s2_avail[way]  = !s2_rsv_q[way] && !dz_state_poisoned(s2_states[way]) &&
                        (s2_states[way] != DZ_STATE_PT) && !s2_ue[way] &&
                        !s2_probe_busy[way] && !s2_write_busy[way];
       s2_unheld[way] = s2_avail[way] &&
@@ -406,7 +407,7 @@ module dz_pipe_l2_main_lookup #(
   always_comb begin
     s2_all_poisoned = 1'b1;
     for (int unsigned way = 0; way < Ways; way++) begin
-      s2_all_poisoned &= (s2_states[way] == DZ_STATE_PD) || (s2_states[way] == DZ_STATE_PT) ||
+      s2_all_poisoned &= dz_state_poisoned(s2_states[way]) || (s2_states[way] == DZ_STATE_PT) ||
                          s2_ue[way];
     end
   end
@@ -455,6 +456,7 @@ module dz_pipe_l2_main_lookup #(
   assign s2_ce_way_o = s2_ce_way;
   assign s2_ce_any_o = s2_ce_any;
   assign s2_probe_busy_o = s2_probe_busy;
+  assign s2_write_busy_o = s2_write_busy;
   assign s2_all_poisoned_o = s2_all_poisoned;
   assign s2_victim_way_o = s2_victim_way;
   assign s2_victim_any_o = s2_victim_any;

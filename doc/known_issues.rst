@@ -24,7 +24,7 @@ Failing tests
    * - ``l2tb_rand_reset_full_b1_s1122``
      - a grant carries stale data (cycle 16871, line 0x120000): an acquire probed an L1 while a CleanShared snoop's probe job of the same line was open, the L1 answered the acquire's probe with newer dirty data than it gave the snoop, and the snoop's older data ended in the line, which was granted and then passed on a later snoop. The reset in the run is long before
    * - ``l2tb_ecc_double_rand_b1``
-     - with double-bit flips under random traffic the inclusion check fails from cycle 3374 of seed 45: L1 1 keeps a Shared copy of line 0x240140 that L2 0 does not hold on ACE. In the trace, L2 0 held the line with L1 0 and L1 1 sharing it, a snoop from L2 1 took it with an error (L2 1's fill was answered ``DZ_ERR_BUS`` at cycle 3188), and an Upgrade from L1 1 was granted with ``DZ_ERR_ECC`` at cycle 3362, after which L1 1 kept its Shared copy. Whether the snoop answer of a line with an uncorrectable word, the repair that follows it, or the check's model of a line left with an error is wrong has not been decided. On the RTL with the L2 poisoned Shared state, seed 45 no longer fails the inclusion check. It reports a double-bit error in a word of L2 0 read without an error logged at cycle 3096, and stops at cycle 36,835 on the eviction buffer's assertion against a poisoned line given to a write, which is the L2 victim read listed below. Not traced further
+     - with double-bit flips under random traffic the inclusion check fails from cycle 3374 of seed 45: L1 1 keeps a Shared copy of line 0x240140 that L2 0 does not hold on ACE. In the trace, L2 0 held the line with L1 0 and L1 1 sharing it, a snoop from L2 1 took it with an error (L2 1's fill was answered ``DZ_ERR_BUS`` at cycle 3188), and an Upgrade from L1 1 was granted with ``DZ_ERR_ECC`` at cycle 3362, after which L1 1 kept its Shared copy. Read against the specification the RTL is wrong there: the L2 answered a later ReadShared (CR at cycle 3374) with the poisoned-line row, which gives the line up, while L1 1 still held it Shared. The fix, which answers such a ReadShared as a ReadClean and keeps the line, and its wording in the specification are not in main yet. On the RTL with the L2 poisoned Shared state, seed 45 no longer fails the inclusion check. It reports a double-bit error in a word of L2 0 read without an error logged at cycle 3096, and stops at cycle 36,835 on the eviction buffer's assertion against a poisoned line given to a write, which is the L2 victim read listed below. Not traced further
 
 Cover points not hit
 ====================

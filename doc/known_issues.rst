@@ -19,8 +19,12 @@ Failing tests
      - a snoop to a line that is dirty in the L2 and in no L1 (after a PutDirty) is answered 9 cycles after AC against 8, for every snoop type. Lines held clean by the L2 alone, or by an L1, are answered within 8. The PutDirty that sets the case up is still in main-pipe stage 1 or 2 at the AC handshake, and the snoop's early probes are held back from any line with an operation in those stages, so they leave a cycle later from the probe table. Letting early probes pass a Put gave 8 cycles in this test, but random runs at build 5 (seeds 502 and 503) then stopped on a second ACE transaction to one line, so that change was taken back
    * - ``l2tb_snoop_busy_b1``
      - under saturating inner-port traffic the worst CR comes 49 cycles after AC against 32 in the last full run (42 and 59 in earlier runs), with the L1s answering probes within 3 cycles when no Put is queued ahead of the answer. Traced at seed 13, the worst case is a ReadShared of a line that one L1 holds Unique: its early probe job is not opened, it meets another probe job of the line in stage 2 and is parked, its retry reaches stage 2 again 13 cycles later, its probe to the L1 leaves 8 cycles after that decision (not separated: an unacknowledged grant of the line to that L1 or a busy probe channel), and the CR follows the L1's data by 9 cycles because the data must first be merged into the line by a main-pipe operation, which may enter only when stages 1 to 3 hold no other data write
+   * - ``l2tb_rand_full_b1_s1113``, ``l2tb_long_full_b5_s5112``
+     - a CBO Clean of a line that the L2 holds dirty and no L1 holds is acknowledged without error at cycle 14436 with no WriteClean and no CleanShared, while a CleanShared snoop that met the line (AC at 14418) passes the dirty data only at 14439, so memory at the acknowledge holds an older version. The specification requires the CBO to issue CleanShared before its acknowledge when a snoop takes the dirty data ahead of the WriteClean. Seed 5112 at build 5 shows the same at cycle 24346, where the dirty data came from the requesting L1's own probe answer
+   * - ``l2tb_rand_reset_full_b1_s1122``
+     - a grant carries stale data (cycle 16871, line 0x120000): an acquire probed an L1 while a CleanShared snoop's probe job of the same line was open, the L1 answered the acquire's probe with newer dirty data than it gave the snoop, and the snoop's older data ended in the line, which was granted and then passed on a later snoop. The reset in the run is long before
    * - ``l2tb_ecc_double_rand_b1``
-     - with double-bit flips under random traffic the inclusion check fails from cycle 3374 of seed 45: L1 1 keeps a Shared copy of line 0x240140 that L2 0 does not hold on ACE. In the trace, L2 0 held the line with L1 0 and L1 1 sharing it, a snoop from L2 1 took it with an error (L2 1's fill was answered ``DZ_ERR_BUS`` at cycle 3188), and an Upgrade from L1 1 was granted with ``DZ_ERR_ECC`` at cycle 3362, after which L1 1 kept its Shared copy. Whether the snoop answer of a line with an uncorrectable word, the repair that follows it, or the check's model of a line left with an error is wrong has not been decided. On the RTL with the L2 poisoned Shared state, seed 45 no longer fails the inclusion check. It reports a double-bit error in a word of L2 0 read without an error logged at cycle 3096, and stops at cycle 36,835 on the eviction buffer's assertion against a poisoned line given to a write, which is the L2 victim read listed below. Not traced further
+     - with double-bit flips under random traffic the inclusion check fails from cycle 3374 of seed 45: L1 1 keeps a Shared copy of line 0x240140 that L2 0 does not hold on ACE. In the trace, L2 0 held the line with L1 0 and L1 1 sharing it, a snoop from L2 1 took it with an error (L2 1's fill was answered ``DZ_ERR_BUS`` at cycle 3188), and an Upgrade from L1 1 was granted with ``DZ_ERR_ECC`` at cycle 3362, after which L1 1 kept its Shared copy. Read against the specification the RTL is wrong there: the L2 answered a later ReadShared (CR at cycle 3374) with the poisoned-line row, which gives the line up, while L1 1 still held it Shared. The fix, which answers such a ReadShared as a ReadClean and keeps the line, and its wording in the specification are not in main yet. On the RTL with the L2 poisoned Shared state, seed 45 no longer fails the inclusion check. It reports a double-bit error in a word of L2 0 read without an error logged at cycle 3096, and stops at cycle 36,835 on the eviction buffer's assertion against a poisoned line given to a write, which is the L2 victim read listed below. Not traced further
 
 Cover points not hit
 ====================
@@ -70,9 +74,9 @@ Not built or not measured
 - Synthesis: the L2 default build synthesizes (345,939 cells on 9a83027) but fails 2.5 ns before placement, worst setup slack -2,810.9 ps at WC (``doc/timing.rst``). Most of it is the unbuffered reset-sweep net to the tag macros, but an MSHR valid bit through the main pipe's arbitration, commit and snoop answer into the snoop line buffers fails by 72.8 ps in logic alone.
 - Layout: ``make pnr`` has not been run to completion for any block. The L1 default is about 259,000 cells, past the 40,000 at which units are laid out one by one. On the RTL of 4087157 only the bank write queue (+934 ps) and the main pipe were taken to global placement (``doc/timing.rst``), and the main pipe needs 12% utilization for its 5,484 pins. The MSHR file was routed earlier with no router DRC violations, but its post-route timing was not reported. Units that take type parameters need build wrappers before the flow can take them, and the data array (about 62,000 cells) must be split first.
 - CI time: one ``.ci/run`` in a fresh clone with an empty HOME took 22 minutes 16 seconds of wall clock on the 8-core development machine, with one hand-run mutant check beside it for its first ten minutes (lint, elab and formal about 5 minutes, then the mutants beside the tests, the tests 17 minutes). A machine with fewer cores takes longer in proportion.
-- Line and branch coverage was measured once, at build 0 on the L1 (91.1% of lines, 97.0% of branches, ``verification.rst``), not at the corner builds and not for the L2, and ``.ci/run`` does not run it. Verilator counts no points on continuous assignments, so the figure covers procedural code only, and toggle coverage was not measured. Mutant rows 11 and 19 are held out of CI for want of a test that catches them (``doc/mutants.rst``). The draw put no row on the scrubber (``dz_data_scrub``), so it has no mutant row.
+- Line and branch coverage was measured once, at build 0 on the L1 (91.1% of lines, 97.0% of branches, ``verification.rst``), not at the corner builds and not for the L2, and ``.ci/run`` does not run it. Verilator counts no points on continuous assignments, so the figure covers procedural code only, and toggle coverage was not measured. Mutant row 11 is held out of CI, because no L2 top-level test run against it caught it (``doc/mutants.rst``). The draw put no row on the scrubber (``dz_data_scrub``), so it has no mutant row.
 - The RACK bound of the specification (RACK and WACK) is asserted in the ACE master of every L1 simulation, from the ports' handshakes, and the testbench's ACE checker holds every read of an L1 to it in every top-level test. It stands in at the ports for the MSHR retirement bound of the pipeline model (4 cycles), which is far tighter and is asserted only in the MSHR file, so a retirement a few cycles late is not caught at the ports. The bound holds only while the bank write queues take fill words and MakeUnique installs within a few cycles.
 - The replay queue's same-word load order (a load waits for older loads of its core word) is asserted by the queue itself in simulation, which the unit test ``pipe_replay`` (one case of three loads of one word) and every top-level test run. The proof harness does not check it, because the assertion keeps an allocation counter that only simulation can afford.
 - The L1 and L2 tops repeat large wiring blocks (the instantiation of the shared units), and the L2 main pipe (``dz_pipe_l2_main_lookup.sv``) repeats parts of the lookup of the L1 main pipe. A shared unit-wiring layer would remove most of it.
 - The L2 rumur model has one line, so the design-review case R7 (releases stuck behind acquires of other lines) is not model-checked, and it has no errors, reset, CBOs or uncached accesses (``doc/protocol_model.rst``).
-- The L2 testbench judges inclusion from the ports only. A clean line can leave an L2 without an ACE transaction, so an L1 that keeps a line its L2 dropped silently is seen only at the next snoop, writeback or grant of that line. It drives no DVM messages. Only the ECC and flush tests drive APB, and the random tests inject no array errors. The ECC tests find a line's way by matching its latest data in the data RAMs, and they take the data bits of each 72-bit code word to be its low 64 bits.
+- The L2 testbench judges inclusion from the ports only. A clean line can leave an L2 without an ACE transaction, so an L1 that keeps a line its L2 dropped silently is seen only at the next snoop, writeback or grant of that line. It drives no DVM messages. Only the ECC and flush tests drive APB, and the random tests inject no array errors. The ECC tests find a line's way by matching its latest data in the data RAMs, and they take the data bits of each 72-bit code word to be its low 64 bits. The longer random runs (2,000 to 4,000 operations per L1) were made at build 1 with two L2s and build 5 with four L2s only. Build 3 runs 250 operations per L1, and no other L2 count was run at builds 1 and 5.

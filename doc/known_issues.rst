@@ -19,6 +19,10 @@ Failing tests
      - a seed of the longer runs outside CI, on the RTL of 4722bee (not rerun on later RTL). With R and B errors on, an AMO_MINU of core 1 (cycle 48,994) returns the value of an older store of its own core to the same bytes and misses core 1's store issued at cycle 48,550, which precedes it in program order. Two more loads return values older than their core already wrote or saw. No failed fill of the line was seen by the model in between. Not yet traced
    * - ``l2tb_snoop_busy_b1``
      - under saturating inner-port traffic the worst CR comes 82 cycles after AC against 32 (seed 13) on the RTL with three snoop CD line buffers taken at dispatch. Just before that merge it came 42 cycles after AC with early probes passing a Put in main-pipe stages 1 and 2, and 49 without that (42 and 59 in earlier runs). The rise to 82 is not traced. The L1s answer probes within 3 cycles when no Put is queued ahead of the answer. Traced at seed 13 before the rise, the worst case is a ReadShared of a line that one L1 holds Unique: its early probe job is not opened (an early probe needs three of the four probe-table entries free), it meets another probe job of the line in stage 2 and is parked, its retry reaches stage 2 again 13 cycles later, its probe to the L1 leaves 8 cycles after that decision (not separated: an unacknowledged grant of the line to that L1 or a busy probe channel), and the CR follows the L1's data by 9 cycles because the data must first be merged into the line by a main-pipe operation, which may enter only when stages 1 to 3 hold no other data write
+   * - ``l2tb_rand_full_b1_s1113``, ``l2tb_long_full_b5_s5112``
+     - a CBO Clean of a line that the L2 holds dirty and no L1 holds is acknowledged without error at cycle 14436 with no WriteClean and no CleanShared, while a CleanShared snoop that met the line (AC at 14418) passes the dirty data only at 14439, so memory at the acknowledge holds an older version. The specification requires the CBO to issue CleanShared before its acknowledge when a snoop takes the dirty data ahead of the WriteClean. Seed 5112 at build 5 shows the same at cycle 24346, where the dirty data came from the requesting L1's own probe answer
+   * - ``l2tb_rand_reset_full_b1_s1122``
+     - a grant carries stale data (cycle 16871, line 0x120000): an acquire probed an L1 while a CleanShared snoop's probe job of the same line was open, the L1 answered the acquire's probe with newer dirty data than it gave the snoop, and the snoop's older data ended in the line, which was granted and then passed on a later snoop. The reset in the run is long before
    * - ``l2tb_ecc_double_rand_b1``
      - with double-bit flips under random traffic, seed 45 reports double-bit errors read without an error logged (first at cycle 3096, word 0x1e0028 of L2 0) on the RTL with the poisoned Shared state in the L2. Before that merge it stopped at cycle 5708 on a SharedDirty line poisoned as ``DZ_STATE_PD``, and its earlier inclusion failure (a ReadShared took a poisoned line that an L1 kept Shared) is fixed. Not yet traced
 
@@ -36,6 +40,8 @@ In the last full ``make test`` (one ``.ci/run`` in a fresh clone), build 0 hit 5
 Not built or not measured
 =========================
 
+- L1 core port: an NC or device SC with the release annotation goes straight to the ACE bypass. It does not wait for earlier cacheable stores to be performed and does not report an earlier failed posted store, which the core-port rules require of a release atomic. Only a fence before it gives that order today.
+- L1 core port: the specification does not say what an AMO to NC or device memory does. The core-port front end sends it to the ACE bypass, which has an assertion against it. In a build without assertions the bypass would post it as a plain store and never answer it, so the core would wait for ever. No test sends one. Answering it at once with ``DZ_ERR_BUS`` and no effect is the intended fix, and the specification needs that sentence with it.
 - L2: inner-port CBOs are tested from the ports by ``l2tb_cbo_b1`` (one CBO at a time, each line state set up first) and the random mix, which fails as listed above, and ``dz_inner_cbo`` by the unit tests ``inner_cbo_*``. No test snoops a line between its WriteClean and the WriteClean's AWVALID, sends two CBOs at once, or returns an error to a CBO's write or broadcast, so those outcomes are checked only by reading. NC and device acquires are tested from the ports by ``l2tb_uncached_b1`` (loads, stores and LR/SC pairs of up to 8 bytes, several in flight per L1, with the order of reads and writes of one ID checked on ACE) and the random mix. No top-level test sends an access wider than the ACE bus or an R or B error to them. The unit tests ``inner_uncached_*`` check ``dz_inner_uncached`` against a behavioral bypass that answers with errors and SC outcomes in any order, not against the ACE bypass itself. Snoops that wait for the B of an eviction entry, and acquires that wait for a Put still in flight, are retried rather than woken. The snoop CR latency of 8 cycles is measured only at the default build, with L1 answers whose last transfer comes 2 cycles after the probe (``l2_smoke_b1``). At build 5 a four-beat answer with data takes longer than the assumed 3 cycles, and CR comes 9 cycles after AC.
 - L2 snoops: poisoned probe answers and an uncorrectable word in the L2's copy are tested by ``l2tb_s6_poison_b1``. No test fills the probe table so that a snoop waits for room. A snoop that meets an acquire's or a victim's probe job of its line waits for it, which the random snoop tests reach, but no test counts how often.
 - L2 reliability: the repair, the scrubber and the whole-cache flush are tested by ``l2_ecc_flush_*`` only, with single-bit flips in busy sets, one double-bit flip of an idle tag entry and both flush modes. No test makes an L2 data word uncorrectable, so the poisoning of a dirty line, the invalidation of a clean one, the probe of its L1 copies before that, and the wait of a flush for a repair are checked only by reading. ``CTRL.ECC_CORR_EN`` clear is not tested in the L2.
@@ -68,9 +74,9 @@ Not built or not measured
 - Synthesis: the L2 default build synthesizes (345,939 cells on 9a83027) but fails 2.5 ns before placement, worst setup slack -2,810.9 ps at WC (``doc/timing.rst``). Most of it is the unbuffered reset-sweep net to the tag macros, but an MSHR valid bit through the main pipe's arbitration, commit and snoop answer into the snoop line buffers fails by 72.8 ps in logic alone.
 - Layout: ``make pnr`` has not been run to completion for any block. The L1 default is about 259,000 cells, past the 40,000 at which units are laid out one by one. On the RTL of 4087157 only the bank write queue (+934 ps) and the main pipe were taken to global placement (``doc/timing.rst``), and the main pipe needs 12% utilization for its 5,484 pins. The MSHR file was routed earlier with no router DRC violations, but its post-route timing was not reported. Units that take type parameters need build wrappers before the flow can take them, and the data array (about 62,000 cells) must be split first.
 - CI time: one ``.ci/run`` in a fresh clone with an empty HOME took 22 minutes 16 seconds of wall clock on the 8-core development machine, with one hand-run mutant check beside it for its first ten minutes (lint, elab and formal about 5 minutes, then the mutants beside the tests, the tests 17 minutes). A machine with fewer cores takes longer in proportion.
-- Line and branch coverage was measured once, at build 0 on the L1 (91.1% of lines, 97.0% of branches, ``verification.rst``), not at the corner builds and not for the L2, and ``.ci/run`` does not run it. Verilator counts no points on continuous assignments, so the figure covers procedural code only, and toggle coverage was not measured. Mutant rows 11 and 19 are held out of CI for want of a test that catches them (``doc/mutants.rst``). The draw put no row on the scrubber (``dz_data_scrub``), so it has no mutant row.
+- Line and branch coverage was measured once, at build 0 on the L1 (91.1% of lines, 97.0% of branches, ``verification.rst``), not at the corner builds and not for the L2, and ``.ci/run`` does not run it. Verilator counts no points on continuous assignments, so the figure covers procedural code only, and toggle coverage was not measured. Mutant row 11 is held out of CI, because no L2 top-level test run against it caught it (``doc/mutants.rst``). The draw put no row on the scrubber (``dz_data_scrub``), so it has no mutant row.
 - The RACK bound of the specification (RACK and WACK) is asserted in the ACE master of every L1 simulation, from the ports' handshakes, and the testbench's ACE checker holds every read of an L1 to it in every top-level test. It stands in at the ports for the MSHR retirement bound of the pipeline model (4 cycles), which is far tighter and is asserted only in the MSHR file, so a retirement a few cycles late is not caught at the ports. The bound holds only while the bank write queues take fill words and MakeUnique installs within a few cycles.
 - The replay queue's same-word load order (a load waits for older loads of its core word) is asserted by the queue itself in simulation, which the unit test ``pipe_replay`` (one case of three loads of one word) and every top-level test run. The proof harness does not check it, because the assertion keeps an allocation counter that only simulation can afford.
 - The L1 and L2 tops repeat large wiring blocks (the instantiation of the shared units), and the L2 main pipe (``dz_pipe_l2_main_lookup.sv``) repeats parts of the lookup of the L1 main pipe. A shared unit-wiring layer would remove most of it.
 - The L2 rumur model has one line, so the design-review case R7 (releases stuck behind acquires of other lines) is not model-checked, and it has no errors, reset, CBOs or uncached accesses (``doc/protocol_model.rst``).
-- The L2 testbench judges inclusion from the ports only. A clean line can leave an L2 without an ACE transaction, so an L1 that keeps a line its L2 dropped silently is seen only at the next snoop, writeback or grant of that line. It drives no DVM messages. Only the ECC and flush tests drive APB, and the random tests inject no array errors. The ECC tests find a line's way by matching its latest data in the data RAMs, and they take the data bits of each 72-bit code word to be its low 64 bits.
+- The L2 testbench judges inclusion from the ports only. A clean line can leave an L2 without an ACE transaction, so an L1 that keeps a line its L2 dropped silently is seen only at the next snoop, writeback or grant of that line. It drives no DVM messages. Only the ECC and flush tests drive APB, and the random tests inject no array errors. The ECC tests find a line's way by matching its latest data in the data RAMs, and they take the data bits of each 72-bit code word to be its low 64 bits. The longer random runs (2,000 to 4,000 operations per L1) were made at build 1 with two L2s and build 5 with four L2s only. Build 3 runs 250 operations per L1, and no other L2 count was run at builds 1 and 5.

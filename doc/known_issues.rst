@@ -15,8 +15,6 @@ Failing tests
      - Reason
    * - ``top_long_errors_s12005``
      - a seed of the longer runs outside CI, failing on the RTL of 07106b2. With R and B errors on and prefetching enabled, a load of core 3 (cycle 49,825) returns the value of an older store of its own core and misses core 3's store to the same bytes issued at cycle 46,852, which precedes it in program order. No failed fill of the line was seen by the model in between. On 4722bee the same seed failed instead on a failed NC SC taken as not performed, which the model has since corrected, and on a ReadUnique snoop answered with PassDirty for a line the monitor held clean, which did not recur on 07106b2. Not yet traced
-   * - ``top_b2_long_errors_s22005``
-     - a seed of the longer runs outside CI, on the RTL of 4722bee (not rerun on later RTL). With R and B errors on, an AMO_MINU of core 1 (cycle 48,994) returns the value of an older store of its own core to the same bytes and misses core 1's store issued at cycle 48,550, which precedes it in program order. Two more loads return values older than their core already wrote or saw. No failed fill of the line was seen by the model in between. Not yet traced
    * - ``l2tb_snoop_busy_b1``
      - under saturating inner-port traffic the worst CR comes 82 cycles after AC against 32 (seed 13) on the RTL with three snoop CD line buffers taken at dispatch. Just before that merge it came 42 cycles after AC with early probes passing a Put in main-pipe stages 1 and 2, and 49 without that (42 and 59 in earlier runs). The rise to 82 is not traced. The L1s answer probes within 3 cycles when no Put is queued ahead of the answer. Traced at seed 13 before the rise, the worst case is a ReadShared of a line that one L1 holds Unique: its early probe job is not opened (an early probe needs three of the four probe-table entries free), it meets another probe job of the line in stage 2 and is parked, its retry reaches stage 2 again 13 cycles later, its probe to the L1 leaves 8 cycles after that decision (not separated: an unacknowledged grant of the line to that L1 or a busy probe channel), and the CR follows the L1's data by 9 cycles because the data must first be merged into the line by a main-pipe operation, which may enter only when stages 1 to 3 hold no other data write
    * - ``l2tb_rand_full_b1_s1113``, ``l2tb_long_full_b5_s5112``

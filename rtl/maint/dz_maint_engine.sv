@@ -247,7 +247,8 @@ module dz_maint_engine #(
       end
       case (state_q)
         StIdle: begin
-          err_q <= DZ_ERR_NONE;
+          err_q      <= DZ_ERR_NONE;
+          zero_own_q <= 1'b0;
           if (init_done_q && flush_req_q) begin
             state_q     <= StFlushIssue;
             flush_set_q <= '0;

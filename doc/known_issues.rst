@@ -18,11 +18,7 @@ Failing tests
    * - ``top_b2_long_errors_s22005``
      - a seed of the longer runs outside CI, on the RTL of 4722bee (not rerun on later RTL). With R and B errors on, an AMO_MINU of core 1 (cycle 48,994) returns the value of an older store of its own core to the same bytes and misses core 1's store issued at cycle 48,550, which precedes it in program order. Two more loads return values older than their core already wrote or saw. No failed fill of the line was seen by the model in between. Not yet traced
    * - ``l2tb_snoop_busy_b1``
-     - under saturating inner-port traffic the worst CR comes 82 cycles after AC against 32 (seed 13) on the RTL with three snoop CD line buffers taken at dispatch. Just before that merge it came 42 cycles after AC with early probes passing a Put in main-pipe stages 1 and 2, and 49 without that (42 and 59 in earlier runs). The rise to 82 is not traced. The L1s answer probes within 3 cycles when no Put is queued ahead of the answer. Traced at seed 13 before the rise, the worst case is a ReadShared of a line that one L1 holds Unique: its early probe job is not opened (an early probe needs three of the four probe-table entries free), it meets another probe job of the line in stage 2 and is parked, its retry reaches stage 2 again 13 cycles later, its probe to the L1 leaves 8 cycles after that decision (not separated: an unacknowledged grant of the line to that L1 or a busy probe channel), and the CR follows the L1's data by 9 cycles because the data must first be merged into the line by a main-pipe operation, which may enter only when stages 1 to 3 hold no other data write
-   * - ``l2tb_rand_full_b1_s1113``, ``l2tb_long_full_b5_s5112``
-     - a CBO Clean of a line that the L2 holds dirty and no L1 holds is acknowledged without error at cycle 14436 with no WriteClean and no CleanShared, while a CleanShared snoop that met the line (AC at 14418) passes the dirty data only at 14439, so memory at the acknowledge holds an older version. The specification requires the CBO to issue CleanShared before its acknowledge when a snoop takes the dirty data ahead of the WriteClean. Seed 5112 at build 5 shows the same at cycle 24346, where the dirty data came from the requesting L1's own probe answer
-   * - ``l2tb_rand_reset_full_b1_s1122``
-     - a grant carries stale data (cycle 16871, line 0x120000): an acquire probed an L1 while a CleanShared snoop's probe job of the same line was open, the L1 answered the acquire's probe with newer dirty data than it gave the snoop, and the snoop's older data ended in the line, which was granted and then passed on a later snoop. The reset in the run is long before
+     - under saturating inner-port traffic the worst CR comes 42 cycles after AC against 32 (seed 13). With three snoop CD line buffers, as the L1 has, it came 82 cycles after AC, because an L2 snoop holds its buffer across the probes of its L1s, so the L2 snoop unit keeps one buffer per AC slot. The L1s answer probes within 3 cycles when no Put is queued ahead of the answer. Traced at seed 13, the worst case is a ReadShared of a line that one L1 holds Unique: its early probe job is not opened (an early probe needs three of the four probe-table entries free), it meets another probe job of the line in stage 2 and is parked, its retry reaches stage 2 again 13 cycles later, its probe to the L1 leaves 8 cycles after that decision (not separated: an unacknowledged grant of the line to that L1 or a busy probe channel), and the CR follows the L1's data by 9 cycles because the data must first be merged into the line by a main-pipe operation, which may enter only when stages 1 to 3 hold no other data write. Answering the snoop before that merge was tried and taken back, because a fill of the line could then be installed ahead of the merge (a hang in ``l2tb_ecc_double_rand_b1``)
    * - ``l2tb_ecc_double_rand_b1``
      - with double-bit flips under random traffic, seed 45 reports double-bit errors read without an error logged (first at cycle 3096, word 0x1e0028 of L2 0) on the RTL with the poisoned Shared state in the L2. Before that merge it stopped at cycle 5708 on a SharedDirty line poisoned as ``DZ_STATE_PD``, and its earlier inclusion failure (a ReadShared took a poisoned line that an L1 kept Shared) is fixed. Not yet traced
 
@@ -40,6 +36,8 @@ In the last full ``make test`` (one ``.ci/run`` in a fresh clone), build 0 hit 5
 Not built or not measured
 =========================
 
+- L2 race found by the longer random runs (``l2tb_rand_full_b1_s1113``, ``l2tb_long_full_b5_s5112``): in the runs that failed, a CBO Clean of a line that the L2 holds dirty and no L1 holds is acknowledged without error at cycle 14436 with no WriteClean and no CleanShared, while a CleanShared snoop that met the line (AC at 14418) passes the dirty data only at 14439, so memory at the acknowledge holds an older version. The specification requires the CBO to issue CleanShared before its acknowledge when a snoop takes the dirty data ahead of the WriteClean. Seed 5112 at build 5 shows the same at cycle 24346, where the dirty data came from the requesting L1's own probe answer. The seed passes since the L2 snoop unit keeps one CD line buffer per AC slot again, which changes the timing, so the race is not shown fixed and stays listed.
+- L2 race found by the longer random runs (``l2tb_rand_reset_full_b1_s1122``): in the run that failed, a grant carried stale data (cycle 16871, line 0x120000): an acquire probed an L1 while a CleanShared snoop's probe job of the same line was open, the L1 answered the acquire's probe with newer dirty data than it gave the snoop, and the snoop's older data ended in the line, which was granted and then passed on a later snoop. The reset in the run is long before. The seed passes since the L2 snoop unit keeps one CD line buffer per AC slot again, which changes the timing, so the race is not shown fixed and stays listed.
 - L1 core port: an NC or device SC with the release annotation goes straight to the ACE bypass. It does not wait for earlier cacheable stores to be performed and does not report an earlier failed posted store, which the core-port rules require of a release atomic. Only a fence before it gives that order today.
 - L1 core port: the specification does not say what an AMO to NC or device memory does. The core-port front end sends it to the ACE bypass, which has an assertion against it. In a build without assertions the bypass would post it as a plain store and never answer it, so the core would wait for ever. No test sends one. Answering it at once with ``DZ_ERR_BUS`` and no effect is the intended fix, and the specification needs that sentence with it.
 - L2: inner-port CBOs are tested from the ports by ``l2tb_cbo_b1`` (one CBO at a time, each line state set up first) and the random mix, which fails as listed above, and ``dz_inner_cbo`` by the unit tests ``inner_cbo_*``. No test snoops a line between its WriteClean and the WriteClean's AWVALID, sends two CBOs at once, or returns an error to a CBO's write or broadcast, so those outcomes are checked only by reading. NC and device acquires are tested from the ports by ``l2tb_uncached_b1`` (loads, stores and LR/SC pairs of up to 8 bytes, several in flight per L1, with the order of reads and writes of one ID checked on ACE) and the random mix. No top-level test sends an access wider than the ACE bus or an R or B error to them. The unit tests ``inner_uncached_*`` check ``dz_inner_uncached`` against a behavioral bypass that answers with errors and SC outcomes in any order, not against the ACE bypass itself. Snoops that wait for the B of an eviction entry, and acquires that wait for a Put still in flight, are retried rather than woken. The snoop CR latency of 8 cycles is measured only at the default build, with L1 answers whose last transfer comes 2 cycles after the probe (``l2_smoke_b1``). At build 5 a four-beat answer with data takes longer than the assumed 3 cycles, and CR comes 9 cycles after AC.

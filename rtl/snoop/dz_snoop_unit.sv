@@ -66,8 +66,10 @@ module dz_snoop_unit #(
   localparam int unsigned SyncBits = 4;  // DVM Syncs that can wait for their completion
 
   // Line buffers for CD: the line on CD, one answered behind it and one in the main pipe keep
-  // CD busy with back-to-back lines. A slot takes a buffer when it goes to the main pipe.
-  localparam int unsigned Lines = (Slots < 3) ? Slots : 3;
+  // CD busy with back-to-back lines. A slot takes a buffer when it goes to the main pipe. An L2
+  // snoop holds its buffer across the probes of its L1s, so three buffers would hold back later
+  // snoops for a probe round trip each, and the L2 keeps one per slot.
+  localparam int unsigned Lines = ((Cfg.variant == DZ_VARIANT_L2) || (Slots < 3)) ? Slots : 3;
   localparam int unsigned LineIdxBits = dz_log2(Lines);
 
   // DVM message type field of the first part

@@ -69,8 +69,8 @@ Every figure below was printed by the make target in its row, at the default bui
 | R-channel cycles carrying data, streaming misses (16 MSHRs, 128-bit ACE, 60-cycle reads) | at least 85% | 87% | `make test` (`top_stream`) |
 | CR latency after AC, core idle / saturated (L1) | 8 / 32 cycles | 7 / 21 cycles | `make test` (`top_snoop_idle`, `top_snoop_busy`) |
 | L2 hit latency | 9 cycles | 9 cycles | `make test` (`l2tb_hit_b1`) |
-| CR latency after AC, inner side idle (L2), L1 answering probes in 3 cycles | 8 cycles | 8 cycles for lines an L1 holds, 9 for a line dirty in the L2 alone (missed) | `make test` (`l2tb_r10_snoop_probe_b1`, `l2tb_snoop_idle_b1`) |
-| CR latency after AC, saturating inner-port traffic (L2) | 32 cycles | 49 cycles (missed) | `make test` (`l2tb_snoop_busy_b1`) |
+| CR latency after AC, inner side idle (L2), L1 answering probes in 3 cycles | 8 cycles | 8 cycles (met) | `make test` (`l2tb_r10_snoop_probe_b1`, `l2tb_snoop_idle_b1`) |
+| CR latency after AC, saturating inner-port traffic (L2) | 32 cycles | 42 cycles (missed) | `make test` (`l2tb_snoop_busy_b1`) |
 | injected single-bit errors corrected with no data difference (L1) | every one | met: 98 injected (76 data, 22 tag), 57 read while in error, no data difference | `make test` (`feat_ecc_rand_single`) |
 | injected double-bit errors reported, none returned as good data (L1) | every one | none returned as good: 27 injected (20 data, 7 tag in one copy), 14 read while in error, logged as UE_DATA 3, UE_TAG 4 and POISON 28 with 17 more counted in OVERFLOW while the log was full, the interrupt raised in all 4 caches, 2 lines left poisoned. 5 of the 10 data flips read in error have a logged address in their set; the others fell while the log held an earlier error | `make test` (`feat_ecc_rand_double`) |
 | strided load stream, 48 dependent loads 128 bytes apart, 60-cycle reads | no target | 4,128 cycles with prefetching off, 2,752 on | `make test` (`feat_pf_stream`) |

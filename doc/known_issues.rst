@@ -63,15 +63,15 @@ Not built or not measured
 - In the L2 a fill answered with PassDirty, IsShared and an error installs the line poisoned Unique, although other caches may hold it Shared (the L1 installs it poisoned Shared). The L2 keeps the Shared attribute only for a line that a repair, or a merge of poisoned L1 data, poisons while it is held Shared.
 - The top-level monitor accepts, for any snoop whose CR follows an AW of its line, an answer from the line as it was before that write, without checking that the snoop came before AWVALID. With R errors on, stores that a failed fill may have dropped are counted as possibly dropped, which weakens the load checks of those runs. The store-merge-buffer-full and replay-queue-full cover points are read from a held-off store or load channel, which stands in for them.
 - ECC at the top level: errors are injected by a testbench backdoor into the behavioral SRAM models (see the verification notes). The random ECC tests cannot tell which injected flips a hit consumed, so they check that no error is returned as good data and count the reports per set, not per flip.
-- Timing: the whole-L1 ``make synth`` run on 4722bee fails 2.5 ns at the slow corner without wires, worst setup slack -320.6 ps with 812 failing endpoints in 8 groups, hold +30.8 ps (``doc/timing.rst``). The worst group (768 endpoints) runs from the main tag RAM through the tag check and compare, the stage-2 lookup and decision and the bank select of the data array to the data macros' address pins in one cycle. The other seven are the stage-3 ECC cancel above, now failing by 128.6 to 197.9 ps. Neither is fixed in this RTL.
+- Timing (missed after two attempts, listed with its best figure): the whole-L1 ``make synth`` run on 952d2b7, which has the stage-3 ECC check taken off the stage-2 decision and the RAM enables, fails 2.5 ns at the slow corner without wires, worst setup slack -363.9 ps as synthesized and -185.5 ps after the resizer pass, with 980 failing endpoints in 4 groups, hold +30.8 ps (``doc/timing.rst``). Every failing path runs from the main tag RAM through the tag check and compare, the stage-2 lookup and decision and the bank select of the data array to the data macros' address and enable pins in one cycle. The stage-3 check paths now pass, the MSHR free count at +226.7 ps and the tag RAM write data at +243.8 ps, both under the 250 ps margin. The fix we propose is a stage-2 data read that does not depend on the compare (the bank enable and mask from registered stage-1 information, every way of the claimed banks read, the way chosen in stage 3), at up to four times the main-pipe read energy and with loads losing the claimed banks, whose cost to the load rate is not measured. It is not built, and later RTL is not synthesized as a whole.
 - Placement timing (``make pnr PNR_STAGE=gp``, one unit at a time on 0503a70, estimated wires, before timing repair): the load pipe (+237.4 ps) and the ACE master (+217.2 ps) meet 2.5 ns but with less than the 250 ps we keep at this stage. Both worst paths are combinational from an input port to an output port: the load pipe's stage-2 tag compare into the replay-queue update, and the ACE master's compare of request and RACK lines into every channel ready (``doc/timing.rst``). The replay queue, store-merge buffer, main pipe and the L2 main pipe were not placed on this RTL, and no unit has been routed.
-- Snoop line buffers: the snoop unit holds CD data in three line buffers taken at dispatch instead of one per AC slot. An SC that succeeded without its reservation was once seen with three buffers in ``top_rand_c2`` (seed 102) and its cause was never found. It was not seen again in that test, 15 more seeds of the two-core random test and 6 of the four-core atomics test, nor in the build-0, build-2 and build-4 random and long tests of ``tests.list`` run before the buffers went in. ``top_long_busy`` and ``top_long_reset``, which failed with the three buffers before the load-order fixes, pass.
+- Snoop line buffers: in the L1 the snoop unit holds CD data in three line buffers taken at dispatch instead of one per AC slot. The L2 keeps one per AC slot, because an L2 snoop holds its buffer across the probes of its L1s, and with three the busy CR latency of ``l2tb_snoop_busy_b1`` rose from 42 to 82 cycles. An SC that succeeded without its reservation was once seen with three buffers in ``top_rand_c2`` (seed 102) and its cause was never found. It was not seen again in that test, 15 more seeds of the two-core random test and 6 of the four-core atomics test, nor in the build-0, build-2 and build-4 random and long tests of ``tests.list`` run before the buffers went in. ``top_long_busy`` and ``top_long_reset``, which failed with the three buffers before the load-order fixes, pass.
 - Synthesis: the L2 default build synthesizes (345,939 cells on 9a83027) but fails 2.5 ns before placement, worst setup slack -2,810.9 ps at WC (``doc/timing.rst``). Most of it is the unbuffered reset-sweep net to the tag macros, but an MSHR valid bit through the main pipe's arbitration, commit and snoop answer into the snoop line buffers fails by 72.8 ps in logic alone.
-- Layout: ``make pnr`` has not been run to completion for any block. The L1 default is about 259,000 cells, past the 40,000 at which units are laid out one by one. On the RTL of 4087157 only the bank write queue (+934 ps) and the main pipe were taken to global placement (``doc/timing.rst``), and the main pipe needs 12% utilization for its 5,484 pins. The MSHR file was routed earlier with no router DRC violations, but its post-route timing was not reported. Units that take type parameters need build wrappers before the flow can take them, and the data array (about 62,000 cells) must be split first.
+- Layout: ``make pnr`` has not been run to completion for any block, and no unit has been routed on the current RTL. The L1 default is about 246,000 cells, past the 40,000 at which units are laid out one by one. Global placement with estimated wires was run for seven L1 units (see the placement line above). The replay queue, store-merge buffer, main pipe and L2 main pipe were not placed, and the main pipe needed 12% utilization for its 5,484 pins in an earlier attempt. ``dz_ace_bypass``, ``dz_pipe_core_if``, ``dz_amo_unit``, ``dz_maint_engine`` and ``dz_apb_regs`` have no layout wrapper yet, and the data array (about 62,000 cells) must be split first.
 - CI time: one ``.ci/run`` in a fresh clone with an empty HOME took 22 minutes 16 seconds of wall clock on the 8-core development machine, with one hand-run mutant check beside it for its first ten minutes (lint, elab and formal about 5 minutes, then the mutants beside the tests, the tests 17 minutes). A machine with fewer cores takes longer in proportion.
 - Line and branch coverage was measured once, at build 0 on the L1 (91.1% of lines, 97.0% of branches, ``verification.rst``), not at the corner builds and not for the L2, and ``.ci/run`` does not run it. Verilator counts no points on continuous assignments, so the figure covers procedural code only, and toggle coverage was not measured. Mutant row 11 is held out of CI, because no L2 top-level test run against it caught it (``doc/mutants.rst``). The draw put no row on the scrubber (``dz_data_scrub``), so it has no mutant row.
 - The RACK bound of the specification (RACK and WACK) is asserted in the ACE master of every L1 simulation, from the ports' handshakes, and the testbench's ACE checker holds every read of an L1 to it in every top-level test. It stands in at the ports for the MSHR retirement bound of the pipeline model (4 cycles), which is far tighter and is asserted only in the MSHR file, so a retirement a few cycles late is not caught at the ports. The bound holds only while the bank write queues take fill words and MakeUnique installs within a few cycles.
 - The replay queue's same-word load order (a load waits for older loads of its core word) is asserted by the queue itself in simulation, which the unit test ``pipe_replay`` (one case of three loads of one word) and every top-level test run. The proof harness does not check it, because the assertion keeps an allocation counter that only simulation can afford.
-- The L1 and L2 tops repeat large wiring blocks (the instantiation of the shared units), and the L2 main pipe (``dz_pipe_l2_main_lookup.sv``) repeats parts of the lookup of the L1 main pipe. A shared unit-wiring layer would remove most of it.
+- The MSHR file, eviction buffer, snoop unit, ACE bypass and ACE master are wired once, in ``dz_cache_outer``, which both tops instantiate. The arrays, the pipes and their wiring are still written out in each top, and the L2 main pipe (``dz_pipe_l2_main_lookup.sv``) repeats parts of the lookup of the L1 main pipe (``duplicates`` lists them).
 - The L2 rumur model has one line, so the design-review case R7 (releases stuck behind acquires of other lines) is not model-checked, and it has no errors, reset, CBOs or uncached accesses (``doc/protocol_model.rst``).
 - The L2 testbench judges inclusion from the ports only. A clean line can leave an L2 without an ACE transaction, so an L1 that keeps a line its L2 dropped silently is seen only at the next snoop, writeback or grant of that line. It drives no DVM messages. Only the ECC and flush tests drive APB, and the random tests inject no array errors. The ECC tests find a line's way by matching its latest data in the data RAMs, and they take the data bits of each 72-bit code word to be its low 64 bits. The longer random runs (2,000 to 4,000 operations per L1) were made at build 1 with two L2s and build 5 with four L2s only. Build 3 runs 250 operations per L1, and no other L2 count was run at builds 1 and 5.

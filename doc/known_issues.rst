@@ -44,7 +44,7 @@ Not built or not measured
 - L2 victims: an acquire's victim is read in stage 3, after its tag has been written Invalid and its way given to the fill, so a victim read that finds an uncorrectable word cannot be undone. The eviction buffer then gets poisoned words for a write, which its assertion rejects, and in a build without assertions the words would be written with their byte strobes off (memory keeps its older data for them). The scrubber narrows the window, but only a victim read in stage 1 or a cancellable allocation would close it.
 - L2 grants: an acquire whose line has an uncorrectable word is granted with ``DZ_ERR_ECC`` at once, as the specification states for the L2, where the L1 rule waits for the repair, refetches a clean line and answers without an error. The directory records the L1 as a holder of the errored grant, so the repair probes it before it invalidates the line.
 - L2 flush: with INVALIDATE 0 a dirty line is written with WriteClean and kept clean, as the FLUSH register gives, but an L1 that may hold the line Unique is probed to Shared, not with clean as the specification states, so that L1 loses its Unique permission. A line whose earlier WriteClean (of a CBO or of the flush) has no B yet makes the walk retry that way until the B. The walk issues one operation at a time (about 5 cycles per set and way). CBOs from the inner port do not wait for a running flush.
-- L2 prefetcher: connected since the L2 register map gained PF_CTRL and CTRL.PF_EN, and built at builds 1, 3 and 5. No test of the L2 top turns it on yet, so its training, its MSHR reserve, its drops and its installs are checked only by reading and by lint. Snoops and acquires of a line whose prefetch is pending see an ordinary ReadShared MSHR.
+- L2 prefetcher: two tests of the L2 top turn it on. ``l2tb_pf_stream_b1`` sends 48 dependent GetShared of one L1, 128 bytes apart with 60-cycle reads, and checks that no line is read early with prefetching off and some are with it on. ``l2tb_rand_pf_b1_s107`` runs the random mix with it on. Neither counts the prefetches of a random run, tests the MSHR reserve or the drops directly, or turns it on at builds 3 and 5. A prefetch is dropped whenever its victim is held by an L1. Snoops and acquires of a line whose prefetch is pending see an ordinary ReadShared MSHR.
 - L2 poisoned states: a SharedDirty line poisoned by a repair, or by poisoned data from an L1 while the L2 holds it Shared, is held as ``DZ_STATE_PS`` and answers snoops with WasUnique clear, as in the L1. ``l2tb_s6_poison_b1`` reaches the repair case. No L2 test merges poisoned L1 data into a Shared line.
 - L2 Puts and probe answers that miss are dropped, also when the set has an uncorrectable tag entry that may hold their line. Reads of a poisoned line post a repair that finds nothing to do.
 - L2 acquires: the ``DZ_ERR_ECC`` answer for a set whose ways are all poisoned is tested by ``l2tb_ecc_set_poisoned_b1``. The acquire queue's wake-ups are checked by the unit tests ``l2_replay_*`` only, because the L2 tests keep one acquire per L1 in flight and never run out of MSHRs or ways.

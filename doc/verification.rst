@@ -335,6 +335,9 @@ Measurements
    * - strided dependent load stream, prefetching off and on
      - no target, printed in cycles
      - ``feat_pf_stream``
+   * - strided dependent GetShared stream at the L2, prefetching off and on
+     - no target, printed in cycles, some lines read early only with prefetching on
+     - ``l2tb_pf_stream_b1``
 
 The results as measured are in the README. Each test prints its figure against the target and fails when the target is missed.
 

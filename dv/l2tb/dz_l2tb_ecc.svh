@@ -8,6 +8,7 @@
     localparam logic [11:0] RegErrType = 12'h020;
     localparam logic [11:0] RegCeCount = 12'h024;
     localparam logic [11:0] RegScrubInterval = 12'h028;
+    localparam int unsigned CtrlPfEn = 1;
     localparam int unsigned CtrlScrubEn = 2;
     localparam int unsigned StatusFlushBusy = 1;
     localparam int unsigned ErrCeData = 0;
@@ -626,5 +627,64 @@
           fail($sformatf("line %h was still in L2 0 after an invalidating flush", pool[k]));
         end
       end
+      final_check();
+    endtask
+
+    // PREFETCHER
+    task pf_enable(bit on);
+      logic [31:0] ctrl;
+      for (int c = 0; c < int'(NumL2s); c++) begin
+        reg_read(c, RegCtrl, ctrl);
+        ctrl[CtrlPfEn] = on;
+        reg_write(c, RegCtrl, ctrl);
+        reg_read(c, RegCtrl, ctrl);
+        if (ctrl[CtrlPfEn] != on) fail($sformatf("L2 %0d: CTRL.PF_EN reads %0b after writing %0b", c,
+                                                ctrl[CtrlPfEn], on));
+      end
+    endtask
+
+    // One L1 sends dependent GetShared of fresh lines PfStride bytes apart. A line that L2 0 read
+    // on ACE before its Get was sent counts as fetched early.
+    localparam addr_t PfBase = 64'h0600_0000;
+    localparam int unsigned PfLines = 48;
+    localparam int unsigned PfStride = 128;
+
+    task pf_stream(addr_t base, output longint taken, output int early);
+      longint start;
+      early = 0;
+      for (int k = 0; k < int'(PfLines); k++) init_line(base + addr_t'(k * PfStride), 1'b1, 1'b1);
+      start = longint'(cycle);
+      for (int k = 0; k < int'(PfLines); k++) begin
+        addr_t line;
+        line = base + addr_t'(k * PfStride);
+        if (fetches(0, line) != 0) early++;
+        wait_job(get(0, DZ_ACQ_GET_SHARED, line));
+      end
+      taken = longint'(cycle) - start;
+      wait_all_idle();
+    endtask
+
+    // STRIDED ACQUIRE STREAM
+    // The same stream over fresh lines with reads of 60 cycles, once with the prefetcher off and
+    // once with it on. Both cycle counts are printed and have no target. With the prefetcher off
+    // no line may be read early, and with it on some must be.
+    task t_pf_stream();
+      longint off_cycles;
+      longint on_cycles;
+      int off_early;
+      int on_early;
+      u_ic.set_mode_fixed(60);
+      quiet_agents(1);
+      pf_enable(1'b0);
+      pf_stream(PfBase, off_cycles, off_early);
+      pf_enable(1'b1);
+      pf_stream(PfBase + 64'h10_0000, on_cycles, on_early);
+      pf_enable(1'b0);
+      $display("prefetch: %0d dependent GetShared %0d bytes apart, %0d cycles with prefetching off (%0d lines read early), %0d cycles on (%0d lines read early)",
+               PfLines, PfStride, off_cycles, off_early, on_cycles, on_early);
+      if (off_early != 0) fail($sformatf("%0d lines read before their Get with prefetching off",
+                                         off_early));
+      if (on_early == 0) fail("with prefetching on no line was read before its Get");
+      u_ic.set_mode_fast();
       final_check();
     endtask

@@ -26,6 +26,7 @@
   int       reset_at;
   int       snoop_gap;
   bit       full_mix;
+  bit       pf_on;       // the random tests run with CTRL.PF_EN set
   addr_t    pool[$];
   addr_t    nc_pool[MaxAgents][$];
   longint   progress_seen;
@@ -382,9 +383,11 @@
       for (int a = 0; a < int'(Agents); a++) void'(job(a, J_LOAD, random_addr(3), 3));
       release_reset();
       wait_ready(1'b1);
+      if (pf_on) pf_enable(1'b1);
     endtask
 
     task t_random();
+      if (pf_on) pf_enable(1'b1);
       if (reset_at > 0) begin
         fork
           random_phase(ops);
@@ -420,6 +423,7 @@
         "ecc_scrub":  t_ecc_scrub();
         "ecc_set":    t_ecc_set_poisoned();
         "flush":      t_flush();
+        "pf_stream":  t_pf_stream();
         default: begin
           fail($sformatf("unknown test %s", name));
         end
@@ -523,6 +527,7 @@
     void'($value$plusargs("reset_at=%d", reset_at));
     void'($value$plusargs("snoop_gap=%d", snoop_gap));
     full_mix = $test$plusargs("full_mix");
+    pf_on = $test$plusargs("pf");
     if (!$value$plusargs("verbose=%d", verbose)) verbose = $test$plusargs("verbose");
     void'($urandom(seed));
     u_ic.set_seed(longint'(seed));

@@ -74,6 +74,7 @@ Every figure below was printed by the make target in its row, at the default bui
 | injected single-bit errors corrected with no data difference (L1) | every one | met: 98 injected (76 data, 22 tag), 57 read while in error, no data difference | `make test` (`feat_ecc_rand_single`) |
 | injected double-bit errors reported, none returned as good data (L1) | every one | none returned as good: 27 injected (20 data, 7 tag in one copy), 14 read while in error, logged as UE_DATA 3, UE_TAG 4 and POISON 28 with 17 more counted in OVERFLOW while the log was full, the interrupt raised in all 4 caches, 2 lines left poisoned. 5 of the 10 data flips read in error have a logged address in their set; the others fell while the log held an earlier error | `make test` (`feat_ecc_rand_double`) |
 | strided load stream, 48 dependent loads 128 bytes apart, 60-cycle reads | no target | 4,128 cycles with prefetching off, 2,752 on | `make test` (`feat_pf_stream`) |
+| strided acquire stream at the L2, 48 dependent GetShared 128 bytes apart, 60-cycle reads | no target | 3,841 cycles with prefetching off, 2,685 on (17 lines read before their Get) | `make test` (`l2tb_pf_stream_b1`) |
 | injected single-bit errors corrected with no data difference (L2) | every one | met: 172 injected (134 data, 38 tag), 96 read while in error, no data difference | `make test` (`l2tb_ecc_single_b1`) |
 | injected double-bit errors reported (L2, directed) | every one | met: 8 injected, 8 reported | `make test` (`l2tb_ecc_double_b1`) |
 | worst setup slack at 2.5 ns, L1 default, slow corner, after synthesis (no wires) | 0 ps or better | -363.9 ps as synthesized, -185.5 ps after the resizer pass (245,917 cells) on RTL of commit 952d2b7, 980 endpoints in 4 groups, all from the main tag RAM through the tag compare and the main-pipe decision to the data array's address and enable in one cycle (missed). Later RTL is not synthesized as a whole | `make synth` |

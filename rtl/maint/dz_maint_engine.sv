@@ -47,11 +47,9 @@ module dz_maint_engine #(
     input logic [WaitBits-1:0] mp_rsp_wait_i,
     input logic mp_rsp_bcast_i,  // line was not held Unique
     input logic mp_rsp_alloc_i,  // the operation allocated the eviction entry it waits for
-    input logic mp_rsp_own_mshr_i,  // the operation allocated the MakeUnique MSHR it waits for
     // Completion events
     input logic mshr_done_valid_i,
     input logic [MshrBits-1:0] mshr_done_idx_i,
-    input logic mshr_done_err_i,
     input logic evict_done_valid_i,
     input logic [EvictBits-1:0] evict_done_idx_i,
     // CMO broadcast on AR
@@ -187,7 +185,6 @@ module dz_maint_engine #(
   logic                              flush_inval_q;
   logic                              flush_req_q;
   logic [ Cfg.evict_entries-1:0]     flush_wait_q;
-  logic                              zero_own_q;  // the CBO_ZERO waits for its own MakeUnique
 
   assign req_ready_o = (state_q == StIdle) && init_done_q && !flush_start_i && !flush_req_q;
 
@@ -234,7 +231,6 @@ module dz_maint_engine #(
       err_q         <= DZ_ERR_NONE;
       wait_q        <= '0;
       bcast_q       <= 1'b0;
-      zero_own_q    <= 1'b0;
       flush_set_q   <= '0;
       flush_way_q   <= '0;
       store_error_q <= 1'b0;
@@ -247,8 +243,7 @@ module dz_maint_engine #(
       end
       case (state_q)
         StIdle: begin
-          err_q      <= DZ_ERR_NONE;
-          zero_own_q <= 1'b0;
+          err_q <= DZ_ERR_NONE;
           if (init_done_q && flush_req_q) begin
             state_q     <= StFlushIssue;
             flush_set_q <= '0;
@@ -275,8 +270,7 @@ module dz_maint_engine #(
 
         StIssue: begin
           if (mp_ready_i) begin
-            zero_own_q <= 1'b0;
-            state_q    <= StWait;
+            state_q <= StWait;
           end
         end
 
@@ -289,7 +283,6 @@ module dz_maint_engine #(
                 state_q <= (mp_rsp_bcast_i && (op_q != DZ_ST_CBO_ZERO)) ? StBroadcast : StRespond;
               end
               DZ_SR_MSHR: begin
-                zero_own_q <= (op_q == DZ_ST_CBO_ZERO) && mp_rsp_own_mshr_i;
                 state_q <= mshr_recent[MshrBits'(mp_rsp_wait_i)] ? StIssue : StMshr;
               end
               // A new entry may reuse the index of one that completed just before, so only
@@ -312,16 +305,9 @@ module dz_maint_engine #(
           end
         end
 
-        // A CBO_ZERO is done at the install of its own MakeUnique, which writes the zero line.
-        // Another pass could take the line back from a snooper that wrote it since.
         StMshr: begin
           if (mshr_vec[MshrBits'(wait_q)]) begin
-            if (zero_own_q) begin
-              err_q   <= mshr_done_err_i ? DZ_ERR_BUS : DZ_ERR_NONE;
-              state_q <= StRespond;
-            end else begin
-              state_q <= StIssue;
-            end
+            state_q <= StIssue;
           end
         end
 
@@ -471,9 +457,6 @@ module dz_maint_engine #(
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) flush_start_i |=> flush_busy_o)
   else $error("dz_maint_engine: flush start not shown as busy");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) zero_own_q |-> (op_q == DZ_ST_CBO_ZERO))
-  else $error("dz_maint_engine: own MakeUnique wait kept by an operation other than CBO_ZERO");
 `endif
 
 endmodule

@@ -53,7 +53,7 @@ Not built or not measured
 - L1 core port: an LR waits for every CBO and fence taken before it, not only for a CBO_ZERO of its line, and a load taken in the same cycle as an AMO or SC waits for the whole atomic. Both cost cycles only; neither is measured.
 - L1 load order: a CBO_ZERO whose line has an older load waiting in the replay queue is retried through the main pipe until that load is answered, which spends a maintenance slot of the main pipe every few cycles for as long as the load's miss takes. An LR, AMO or SC waits before it starts, and a new load of a core word that an older load waits for joins the replay queue behind it. These cost cycles only and are not measured, apart from ``top_ldst_rate`` and ``top_stream``, which still meet their targets at build 0.
 - L1 eviction: the hold of later snoops for an eviction entry that has waited 16 cycles (specification, Snoops) is tested by the eviction-buffer and snoop-unit unit tests, each with the other unit modelled. No top-level test sends a stream of snoops to one line under an eviction, and the proofs of the two units were not extended to the hold. The L2 wires no hold, so there a stream of snoops to one line still delays its write without a stated bound.
-- L1 CBO_ZERO: a CBO_ZERO that misses allocates its own MakeUnique MSHR, whose install writes the zeros and UniqueDirty, and the maintenance engine then sends the CBO through the main pipe a second time before it answers. If the line leaves between the install and that second pass, the second pass makes the line Unique again and writes the zeros again, after the writes of whoever took the line. On the RTL before the fresh-fill hold, ``top_b4_long_mix`` (seed 4001) failed this way at cycle 72,812 (a ReadUnique of core 1 took the zeroed line for an AMO, which read the first zeros, the second pass took the line back with MakeUnique and zeroed it again, and core 1's later load returned the second zeros). A line that leaves in that window every time sends the CBO round for ever, which fits the hang listed for this test before (that hang was not rerun). The fresh-fill hold keeps the line from being a victim in the window, and the test passes with seeds 4001, 4011 and 4012, but a snoop can still take the line there. Answering the CBO at its own install would close it and is not built.
+- L1 CBO_ZERO: a CBO_ZERO that misses allocates its own MakeUnique MSHR, whose install writes the zeros and UniqueDirty, and the maintenance engine then sends the CBO through the main pipe a second time before it answers. If the line leaves between the install and that second pass, the second pass makes the line Unique again and writes the zeros again, after the writes of whoever took the line. On the RTL before the fresh-fill hold, ``top_b4_long_mix`` (seed 4001) failed this way at cycle 72,812 (a ReadUnique of core 1 took the zeroed line for an AMO, which read the first zeros, the second pass took the line back with MakeUnique and zeroed it again, and core 1's later load returned the second zeros). A line that leaves in that window every time sends the CBO round for ever, which fits the hang listed for this test before (that hang was not rerun). The fresh-fill hold keeps the line from being a victim in the window, and the test passes with seeds 4001, 4011 and 4012, but a snoop can still take the line there. Answering the CBO at its own install would close it. That change was built and taken out again, because with it ``top_b2_long_errors_s22005`` (which passes without it) returned a stale value to an LR and then hung. The cause was not traced.
 - L1 wake-ups: the atomics unit, the maintenance engine and the replay queue take an MSHR or eviction completion of the last three cycles as the completion they were told to wait for. When the index was freed and reused within those cycles, the waiter retries once too early and then waits again. The maintenance engine excludes an eviction entry that its own CBO allocated, because there a wrong wake-up answered the CBO before its write.
 - Second review S2 in the L2 top: the probe table's reprobe of a grant made after an early probe is unit-tested, and ``l2tb_s2_grant_after_probe_b1`` sends invalidating snoops 0 to 15 cycles after an L1's request of a line the L2 holds, and counts the grants whose first beat falls between the AC handshake and the CR (6 of 16 in the last run). The inclusion checks then cover the reprobe. The probe table's unit test runs the early-probe mode without the stage-4 answer, which only the L2 tests reach.
 - Second review S3: a fill answered with PassDirty and an error installs the line poisoned (``top_m_poisoned_fill_store``, unit test ``mshr_*``), and ``feat_flush_poison`` flushes and cleans a poisoned line. The ACE checker learns that a line is poisoned only from such a fill or from a snoop answer with Error that keeps a dirty line, because poisoning itself is not seen at the ports. A Unique line that may be dirty and answers with Error and keeps its copy stays only possibly dirty in the checker, because a clean line with an uncorrectable word answers the same bits.

@@ -69,7 +69,7 @@ Not built or not measured
 - Snoop line buffers: in the L1 the snoop unit holds CD data in three line buffers taken at dispatch instead of one per AC slot. The L2 keeps one per AC slot, because an L2 snoop holds its buffer across the probes of its L1s, and with three the busy CR latency of ``l2tb_snoop_busy_b1`` rose from 42 to 82 cycles. An SC that succeeded without its reservation was once seen with three buffers in ``top_rand_c2`` (seed 102) and its cause was never found. It was not seen again in that test, 15 more seeds of the two-core random test and 6 of the four-core atomics test, nor in the build-0, build-2 and build-4 random and long tests of ``tests.list`` run before the buffers went in. ``top_long_busy`` and ``top_long_reset``, which failed with the three buffers before the load-order fixes, pass.
 - Synthesis: the L2 default build synthesizes (345,939 cells on 9a83027) but fails 2.5 ns before placement, worst setup slack -2,810.9 ps at WC (``doc/timing.rst``). Most of it is the unbuffered reset-sweep net to the tag macros, but an MSHR valid bit through the main pipe's arbitration, commit and snoop answer into the snoop line buffers fails by 72.8 ps in logic alone.
 - Layout: ``make pnr`` has not been run to completion for any block, and no unit has been routed on the current RTL. The L1 default is about 246,000 cells, past the 40,000 at which units are laid out one by one. Global placement with estimated wires was run for seven L1 units (see the placement line above). The replay queue, store-merge buffer, main pipe and L2 main pipe were not placed, and the main pipe needed 12% utilization for its 5,484 pins in an earlier attempt. ``dz_ace_bypass``, ``dz_pipe_core_if``, ``dz_amo_unit``, ``dz_maint_engine`` and ``dz_apb_regs`` have no layout wrapper yet, and the data array (about 62,000 cells) must be split first.
-- CI time: one ``.ci/run`` in a fresh clone with an empty HOME took 22 minutes 16 seconds of wall clock on the 8-core development machine, with one hand-run mutant check beside it for its first ten minutes (lint, elab and formal about 5 minutes, then the mutants beside the tests, the tests 17 minutes). A machine with fewer cores takes longer in proportion.
+- CI time: the last ``.ci/run`` in a fresh clone with an empty HOME, on the 8-core development machine with nothing else running, took 35 minutes of wall clock, above the half hour we aim at: lint, elab and formal about 10 minutes, then the mutants (29 of 29 killed, 30 minutes) beside the tests (25 minutes). In that run ``make test`` gave 247 passed and 1 failed, ``top_b2_long_errors_s22005``, which a change to the CBO_ZERO answer had broken. That change was taken out, and the test passes on the tree without it, but no whole ``.ci/run`` was repeated after it. A machine with fewer cores takes longer in proportion.
 - Line and branch coverage was measured once, at build 0 on the L1 (91.1% of lines, 97.0% of branches, ``verification.rst``), not at the corner builds and not for the L2, and ``.ci/run`` does not run it. Verilator counts no points on continuous assignments, so the figure covers procedural code only, and toggle coverage was not measured. Mutant row 11 is held out of CI, because no L2 top-level test run against it caught it (``doc/mutants.rst``). The draw put no row on the scrubber (``dz_data_scrub``), so it has no mutant row.
 - The RACK bound of the specification (RACK and WACK) is asserted in the ACE master of every L1 simulation, from the ports' handshakes, and the testbench's ACE checker holds every read of an L1 to it in every top-level test. It stands in at the ports for the MSHR retirement bound of the pipeline model (4 cycles), which is far tighter and is asserted only in the MSHR file, so a retirement a few cycles late is not caught at the ports. The bound holds only while the bank write queues take fill words and MakeUnique installs within a few cycles.
 - The replay queue's same-word load order (a load waits for older loads of its core word) is asserted by the queue itself in simulation, which the unit test ``pipe_replay`` (one case of three loads of one word) and every top-level test run. The proof harness does not check it, because the assertion keeps an allocation counter that only simulation can afford.

@@ -5,7 +5,8 @@ import json
 import pathlib
 import sys
 
-SUMMARY_KEYS = ["setup_wc", "hold_wc", "setup_bc", "hold_bc", "unrouted_nets"]
+SUMMARY_KEYS = ["setup_wc", "hold_wc", "setup_bc", "hold_bc", "reset_recovery_wc", "reset_removal_bc",
+                "unrouted_nets"]
 
 
 def read_summary(path):
@@ -52,7 +53,8 @@ def main():
     out = pathlib.Path(sys.argv[1])
     failed = []
     print(f"{'unit':<24} {'stdcells':>8} {'macros':>6} {'area um2':>10} {'util %':>6} "
-          f"{'setup WC':>9} {'hold WC':>8} {'setup BC':>9} {'hold BC':>8} {'DRC':>4} {'open':>4}")
+          f"{'setup WC':>9} {'hold WC':>8} {'setup BC':>9} {'hold BC':>8} {'recov WC':>9} {'remov BC':>9} "
+          f"{'DRC':>4} {'open':>4}")
     for unit in sys.argv[2:]:
         try:
             row = unit_row(out, unit)
@@ -62,8 +64,10 @@ def main():
             continue
         print(f"{unit:<24} {row['stdcells']:>8} {row['macros']:>6} {row['area']:>10.1f} {row['util']:>6.1f} "
               f"{row['setup_wc']:>9.1f} {row['hold_wc']:>8.1f} {row['setup_bc']:>9.1f} "
-              f"{row['hold_bc']:>8.1f} {row['drc']:>4} {int(row['unrouted_nets']):>4}")
-        slacks = [row[key] for key in ("setup_wc", "hold_wc", "setup_bc", "hold_bc")]
+              f"{row['hold_bc']:>8.1f} {row['reset_recovery_wc']:>9.1f} {row['reset_removal_bc']:>9.1f} "
+              f"{row['drc']:>4} {int(row['unrouted_nets']):>4}")
+        slacks = [row[key] for key in ("setup_wc", "hold_wc", "setup_bc", "hold_bc",
+                                       "reset_recovery_wc", "reset_removal_bc")]
         if min(slacks) < 0 or row["drc"] or row["unrouted_nets"]:
             failed.append(unit)
     if failed:

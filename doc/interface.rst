@@ -311,29 +311,41 @@ Cache-block operations
    :header-rows: 1
 
    * - Operation
-     - Line held Unique
-     - Line held Shared or not held
+     - Line held UniqueDirty
+     - Line held SharedDirty
+     - Line held UniqueClean
+     - Line held SharedClean or not held
      - Answered when
    * - ``DZ_ST_CBO_CLEAN``
-     - dirty data written back with WriteClean, line stays valid and clean
-     - dirty local data (SD) is written back with WriteClean first and the line stays SC, then CleanShared is issued on AR after the B
-     - the B (or R) has arrived
+     - written back with WriteClean, the line stays UniqueClean
+     - written back with WriteClean, the line stays SharedClean, then CleanShared is issued on AR after the B
+     - CleanShared is issued on AR, the line stays UniqueClean
+     - CleanShared is issued on AR
+     - the B of the write and the R of the CleanShared have arrived
    * - ``DZ_ST_CBO_FLUSH``
-     - dirty data written back with WriteBack, line invalidated
-     - dirty local data (SD) is written back first, the local copy is invalidated, then CleanInvalid is issued on AR
-     - the B (or R) has arrived
+     - written back with WriteBack, the line is invalidated
+     - written back with WriteBack, the line is invalidated, then CleanInvalid is issued on AR after the B
+     - the line is invalidated with an Evict when Evict notifications are enabled (silently otherwise), then CleanInvalid is issued on AR after the Evict's B
+     - the local copy is invalidated, then CleanInvalid is issued on AR
+     - the B of the write or Evict and the R of the CleanInvalid have arrived
    * - ``DZ_ST_CBO_INVAL``
      - performed as a flush, which Zicbom permits
+     - as a flush
+     - as a flush
      - as a flush
      - as a flush
    * - ``DZ_ST_CBO_ZERO``
      - line written with zeros, UniqueDirty
      - MakeUnique, then installed UniqueDirty with zeros in the same operation
+     - line written with zeros, UniqueDirty
+     - as for SharedDirty
      - the line is Unique and zero
+
+A line held UniqueDirty needs no broadcast, because no other cache can hold a copy of it. A line held clean gets the broadcast, UniqueClean included, because a CleanShared snoop may just have taken its dirty data, which reaches memory only when the interconnect completes that snoop's transaction. The broadcast is ordered behind that transaction.
 
 A snoop can meet the write of a CBO before AWVALID and cancel it (see Where snoops meet local requests). The CBO is then performed again through the main pipe, from the line state the snoop left. A line still dirty here (SharedDirty after a ReadShared, or UniqueDirty after a ReadOnce) is written again, and a line that the snoop took gets the broadcast (CleanShared or CleanInvalid), which reaches the snooper's dirty copy. Memory therefore holds the line's data when a CBO_CLEAN or CBO_FLUSH is answered. The same holds when the CBO waited for an eviction entry of its line that a snoop cancelled.
 
-A CBO on an NC or device address is answered at once with no effect. A flush of a clean line held Unique issues an Evict when Evict notifications are enabled, and drops the line silently otherwise. A CBO whose WriteBack or WriteClean gets a B error is answered with ``DZ_ERR_BUS``, and the next fence reports the error too. The error is final, so a line whose WriteClean failed is clean afterwards, as after a WriteClean that succeeded, and a later snoop never passes it dirty. A CBO whose CleanShared or CleanInvalid gets an R error is answered with ``DZ_ERR_BUS`` as well. No store of this cache was lost in that case, so the next fence does not report it. A CBO on a poisoned line returns ``DZ_ERR_ECC`` and leaves the line poisoned, so the error is never turned into good data in memory. Only CBO_ZERO, which overwrites the whole line, clears the poison.
+A CBO on an NC or device address has no effect and is answered once taken, after a running whole-cache flush like every CBO. A CBO whose WriteBack or WriteClean gets a B error is answered with ``DZ_ERR_BUS``, and the next fence reports the error too. The error is final, so a line whose WriteClean failed is clean afterwards, as after a WriteClean that succeeded, and a later snoop never passes it dirty. A CBO whose CleanShared or CleanInvalid gets an R error is answered with ``DZ_ERR_BUS`` as well. No store of this cache was lost in that case, so the next fence does not report it. A CBO_CLEAN, CBO_FLUSH or CBO_INVAL of a poisoned line returns ``DZ_ERR_ECC`` and leaves the line poisoned, so the error is never turned into good data in memory. Only CBO_ZERO, which overwrites the whole line, clears the poison.
 
 A CBO_ZERO whose MakeUnique is answered with an R error installs nothing. It is then performed again from the line state it finds, and it is answered only once the line is Unique and zero, so it does not return ``DZ_ERR_BUS`` for that error.
 
@@ -383,7 +395,7 @@ The cache is an ACE master. It issues the transactions below and answers every s
      - a store-merge entry covering the whole line, or CBO_ZERO, on a line not held Unique (a whole-line entry for a line held poisoned uses CleanUnique)
    * - CleanShared, CleanInvalid
      - AR
-     - CBO_CLEAN and CBO_FLUSH on a line not held Unique
+     - CBO_CLEAN and CBO_FLUSH on a line not held UniqueDirty
    * - WriteBack
      - AW, W
      - a dirty victim or a flush of a dirty line
@@ -636,7 +648,7 @@ In the L2 the repair is the same main-pipe operation with these differences:
 - A CBO is not retried after its repair. A Clean or Flush of a dirty line reads the line as a dirty victim is read. When the read finds an uncorrectable word, nothing is written, the line goes back into its way with its state and directory, its repair poisons it, and the CBO is acknowledged with ``DZ_ERR_ECC`` as for a poisoned line. A Flush or Inval of a clean line whose read finds an uncorrectable word invalidates the line as usual but sends no Evict, and it is acknowledged without an error after its broadcast.
 - A grant, snoop or victim read that finds an uncorrectable word in a line that is not poisoned logs UE_DATA itself, with the first such word and its own source (7, 2 or 5), besides posting its repair. The repair logs the error again when it still finds it. The read's own entry keeps the error logged when a snoop takes the line, the way goes to a fill, or an L1's dirty data overwrites the word before the repair runs.
 
-In the L2, the whole-cache flush probes the L1s that the directory lists for a line before it acts on the line. With INVALIDATE 1 they are probed with invalidate, and their dirty data is merged into the line before the line is written back and invalidated (a clean line leaves with Evict when Evict notifications are enabled). With INVALIDATE 0 an L1 that may hold the line Unique is probed with clean, and its dirty data goes into the WriteClean. A line with an error that would leave waits for its repair first, so it never leaves as good data. A dirty line is read once more for its write, as a dirty victim is, and when that read finds an uncorrectable word (one that arrived after the check) the line goes back into its way with its state and directory, nothing is written, its repair poisons it, and the walk goes on to the next way.
+In the L2, the whole-cache flush probes the L1s that the directory lists for a line before it acts on the line. With INVALIDATE 1 they are probed with invalidate, and their dirty data is merged into the line before the line is written back and invalidated. With INVALIDATE 0 an L1 that may hold the line Unique is probed with clean, and its dirty data goes into the WriteClean. A line with an error that would leave waits for its repair first, so it never leaves as good data. A dirty line is read once more for its write, as a dirty victim is, and when that read finds an uncorrectable word (one that arrived after the check) the line goes back into its way with its state and directory, nothing is written, its repair poisons it, and the walk goes on to the next way.
 
 Reset
 =====
@@ -785,7 +797,7 @@ Clean, Flush and Inval probe the L1 copies first and then act on the L2 line as 
      - invalidated (Evict when ``CTRL.EVICT_EN`` is set)
      - CleanInvalid, unless the L2 held the line UniqueDirty
 
-A line the L2 does not hold is not probed and gets the broadcast alone. A line held UniqueClean gets the broadcast too, because a CleanShared snoop may just have taken its dirty data, which reaches memory only when the interconnect completes that snoop's transaction. The broadcast is ordered behind that transaction, so memory holds the data when the CBO is acknowledged. The acknowledge (``DZ_GNT_ACK``, not acknowledged with ``gnt_ack``) is sent when the B of the write and the R of the broadcast have arrived, with ``DZ_ERR_BUS`` when either had an error. A poisoned line is not written: the CBO is acknowledged at once with ``DZ_ERR_ECC`` and the line stays poisoned.
+A line the L2 does not hold is not probed and gets the broadcast alone. A line held UniqueClean gets the broadcast too, for the reason given under Cache-block operations, so memory holds the data when the CBO is acknowledged. The acknowledge (``DZ_GNT_ACK``, not acknowledged with ``gnt_ack``) is sent when the B of the write and the R of the broadcast have arrived, with ``DZ_ERR_BUS`` when either had an error. A Clean, Flush or Inval of a poisoned line writes nothing: it is acknowledged at once with ``DZ_ERR_ECC`` and the line stays poisoned. A Zero of a poisoned line is acknowledged Unique without an error and makes the line good, as Errors and ECC gives.
 
 - The L2 performs one CBO at a time. Another CBO waits until the acknowledge of the first has been sent.
 - A CBO that arrives while a whole-cache flush runs waits until the flush has ended, and acts on the line as the flush left it.

@@ -145,7 +145,7 @@ Control and status
      - INVALIDATE
      - mode of the flush started by the same write: 0 cleans dirty lines and keeps them, 1 cleans and invalidates every line. Reads back the mode of the last flush started
 
-Software starts a flush by writing START, then polls FLUSH_BUSY until it is clear. FLUSH_BUSY reads 1 from the cycle after the write of START. A start written while a CBO or fence is being performed waits for it, and CBOs and fences from the core wait while the flush runs. The flush visits every set and way once, in set order and ways first. It writes back each dirty line with WriteClean (INVALIDATE 0) or WriteBack (INVALIDATE 1), and with INVALIDATE 1 it invalidates every valid line. It completes when every set and way has been visited and every write it issued has its B response. A snoop can cancel a write of the walk before AWVALID and leave the line dirty in its way (SharedDirty after a ReadShared, UniqueDirty after a ReadOnce). The walk then goes back to the earliest way whose write was cancelled and visits every way from there again, so memory holds the data of every line that was dirty when the walk passed it once FLUSH_BUSY is clear. A poisoned line stays and logs POISON with source 6. Core and snoop traffic goes on during the flush, and lines brought in behind the walk stay in the cache.
+Software starts a flush by writing START, then polls FLUSH_BUSY until it is clear. FLUSH_BUSY reads 1 from the cycle after the write of START. A start written while a CBO or fence is being performed waits for it, and CBOs and fences from the core wait while the flush runs. The flush visits every set and way once, in set order and ways first. It writes back each dirty line with WriteClean (INVALIDATE 0) or WriteBack (INVALIDATE 1), and with INVALIDATE 1 it invalidates every valid line. The L1 drops clean lines without Evict, whatever EVICT_EN, and the L2 announces them with Evict when EVICT_EN is set. It completes when every set and way has been visited and every write it issued has its B response. A snoop can cancel a write of the walk before AWVALID and leave the line dirty in its way (SharedDirty after a ReadShared, UniqueDirty after a ReadOnce). The walk then goes back to the earliest way whose write was cancelled and visits every way from there again, so memory holds the data of every line that was dirty when the walk passed it once FLUSH_BUSY is clear. A way whose line has a write (WriteClean or WriteBack) without its B yet makes the walk retry that way until the B has arrived. A poisoned line stays and logs POISON with source 6. Core and snoop traffic goes on during the flush, and lines brought in behind the walk stay in the cache.
 
 Error log
 ---------

@@ -285,12 +285,12 @@ Rules of the core port:
 
 - Every request gets exactly one response, except a plain ``DZ_ST_STORE``, which is posted and gets none.
 - Responses may come in any order. A tag is not reused on a channel until its response has been seen.
-- The port accepts one load and one store in every cycle while they hit different banks, so a copy loop runs at one load and one store per cycle. A store drain that hits reads only the banks of its partial words. A snoop of a type that can carry data, a miss that moves a valid victim out, a CBO, a flush step and a scrub read every bank for one cycle, and a load that loses its bank to them is replayed, which can cost the port one load cycle each.
+- The port accepts one load and one store in every cycle while they hit different banks. With at least four store-merge entries (``smb_entries``) a copy loop runs at one load and one store per cycle. With fewer, the port waits for store-merge entries to drain, and DzCornerTiny, which has two, runs the loop at about 0.89 loads and 0.44 stores per cycle. A store drain that hits reads only the banks of its partial words. A snoop of a type that can carry data, a miss that moves a valid victim out, a CBO, a flush step and a scrub read every bank for one cycle, and a load that loses its bank to them is replayed, which can cost the port one load cycle each.
 - A cacheable load that hits is answered in cycle 3 when its request handshake is in cycle 0. A load that misses, loses its data bank to the main pipe, meets an ECC error or finds its line pending is replayed and answered later.
 - A load accepted in the same cycle as a store is younger than that store. Every load sees every older store, SC, AMO and CBO_ZERO of this core to the same bytes.
 - Stores to different lines may be performed in any order. A fence is answered when every older store (cacheable or not) has been performed and every older CBO has completed. A cacheable store is performed when its line is Unique in this cache with the data written. An NC or device store is performed when its B has arrived.
 - A release atomic (``rl``) waits for the same condition as a fence before it is performed. Acquire ordering of later accesses is the core's duty: it issues them after the response.
-- A fence or a release atomic returns ``DZ_ERR_BUS`` when a posted store or a writeback has failed since the previous fence or release atomic was answered. The failure itself is logged in the error registers with its address and raises the interrupt. A release atomic that returns ``DZ_ERR_BUS`` this way is not performed: an AMO writes nothing and an SC fails.
+- A fence or a release atomic returns ``DZ_ERR_BUS`` when a posted store or a writeback has failed and no earlier fence or release atomic has reported the failure. It takes the report in the cycle in which every older store has been performed and it goes ahead, so it reports the failures logged up to that cycle. A failure logged later can be neither reported nor undone by it, and the next fence or release atomic reports it. The failure itself is logged in the error registers with its address and raises the interrupt. A release atomic that returns ``DZ_ERR_BUS`` this way is not performed: an AMO writes nothing and an SC fails.
 - Requests must be naturally aligned. A misaligned request is a software error that the cache does not check.
 - A line must not be accessed as cacheable and as NC or device at the same time. The outcome of doing so is undefined.
 - ``ld_ready`` and ``st_ready`` stay low while reset is asserted and until the initialization sweep has finished.
@@ -354,7 +354,7 @@ Non-cacheable and device accesses
 
 NC and device accesses bypass the arrays as ReadNoSnoop and WriteNoSnoop, one transfer of the request's size. An access wider than the ACE data bus is issued as consecutive transfers of the bus width on the same ID, in ascending address order, with full strobes. Its response carries ``DZ_ERR_BUS`` if any transfer failed, and every failed transfer is logged with its own address. Requests with the same ordering ID use the same AXI ID and are performed in order: a read after a write with the same ordering ID, or a write after a read, waits for the earlier one's response. Requests with different ordering IDs are not ordered. LR and SC to NC or device memory use ARLOCK and AWLOCK, and EXOKAY means success (an SC answered OKAY failed). An SC whose B carries SLVERR or DECERR is answered with ``DZ_ERR_BUS`` and result 1. AXI does not say whether a write answered with an error has changed memory, so such an SC may have written its data, and software must not take the result as a failure that left memory unchanged. A plain NC or device store is posted like a cacheable one.
 
-A release SC (``rl``) to NC or device memory follows the core-port rule for release atomics. It is issued on AW only when every older store has been performed, so an older NC or device store has its B first. When a posted store or a writeback has failed since the last fence or release atomic, the SC is not issued and is answered with ``DZ_ERR_BUS`` and result 1. An NC or device load accepted in the same cycle as such an SC is issued after it. An SC without ``rl`` is not held back.
+A release SC (``rl``) to NC or device memory follows the core-port rule for release atomics. It is issued on AW only when every older store has been performed, so an older NC or device store has its B first. When it reports a failed posted store or writeback, as the core-port rule gives, the SC is not issued and is answered with ``DZ_ERR_BUS`` and result 1. An NC or device load accepted in the same cycle as such an SC is issued after it. An SC without ``rl`` is not held back.
 
 AMOs are performed only in the cache. An AMO to NC or device memory is answered with ``DZ_ERR_BUS`` and has no effect: nothing is issued on ACE and nothing is logged. Without ``rl`` it is answered at once. With ``rl`` it is answered when every older store has been performed, and it takes the report of a failed posted store as a release atomic does.
 
@@ -392,7 +392,7 @@ The cache is an ACE master. It issues the transactions below and answers every s
      - a store, AMO or LR to a line held Shared, or a store merged into a ReadShared that returned Shared
    * - MakeUnique
      - AR
-     - a store-merge entry covering the whole line, or CBO_ZERO, on a line not held Unique (a whole-line entry for a line held poisoned uses CleanUnique)
+     - a store-merge entry covering the whole line, or CBO_ZERO, on a line not held Unique (a whole-line entry for a line held poisoned uses CleanUnique). Whether stores merge into a whole-line entry depends on their timing and on the buffer's room, and is free
    * - CleanShared, CleanInvalid
      - AR
      - CBO_CLEAN and CBO_FLUSH on a line not held UniqueDirty
@@ -495,7 +495,7 @@ AC requests are queued. CR responses, and CD data for responses with DataTransfe
      - UC / W S P D
      - poisoned / W S E D
    * - DVM Message, DVM Complete
-     - CR 0 at once, no state change
+     - CR 0, no state change (see TLB-maintenance sideband)
      -
      -
      -
@@ -533,7 +533,7 @@ Where snoops meet local requests
    * - a line written back by a WriteClean that has raised AWVALID
      - the snoop waits for the B and then acts on the line, which is clean by then
    * - an AMO read-modify-write in progress
-     - the snoop waits until the write is done, a few cycles
+     - the snoop waits until the AMO's write has passed the main pipe. When no other request competes for the main pipe, its CR is valid at most 17 cycles after its AC handshake
    * - a live LR reservation inside its window
      - the snoop waits until the window ends (see Atomics)
 
@@ -560,7 +560,7 @@ Requirements on the interconnect
 TLB-maintenance sideband
 ========================
 
-DVM Message snoops are answered with CR 0 at once (in AC order) and forwarded on the sideband, one message per handshake.
+DVM Message snoops are forwarded on the sideband, one message per handshake. The sideband has a buffer of one message, its output register, which is free when ``tlbm_valid_o`` is low or ``tlbm_ready_i`` is high. The last AC transfer of a message is answered with CR 0, in AC order, once that buffer has taken the message, so a stalled sideband holds that CR and every later one. The first transfer of a two-part message, and a DVM Complete snoop, are answered with CR 0 in AC order without waiting for the sideband.
 
 .. list-table:: ``dvm_msg_t``
    :header-rows: 1
@@ -629,7 +629,7 @@ A way whose tag was lost in both copies is never a victim and never hits. Any ac
 
 Bus errors:
 
-- R errors (SLVERR, DECERR) on a line fill install nothing and answer every merged request with ``DZ_ERR_BUS``. A posted store whose fill failed is dropped and logged as a bus error. A fill answered with PassDirty and an error installs the line poisoned, and a waiting partial store to it is dropped and logged the same way. A ReadShared answered with PassDirty, IsShared and an error installs the line in the poisoned Shared state, the state of a line poisoned while SharedDirty (see Snoops), because other caches may still hold clean copies. This holds in the L1 and in the L2.
+- R errors (SLVERR, DECERR) on a line fill install nothing and answer every merged request with ``DZ_ERR_BUS``. A posted store whose fill failed is dropped and logged as a bus error. A fill answered with PassDirty and an error installs the line poisoned, and its merged requests are answered ``DZ_ERR_BUS``. A partial store that waited for it is dropped and logged as above. A ReadShared answered with PassDirty, IsShared and an error installs the line in the poisoned Shared state, the state of a line poisoned while SharedDirty (see Snoops), because other caches may still hold clean copies. This holds in the L1 and in the L2.
 - B errors on WriteBack, WriteClean and NC writes are logged.
 - In the L1 and the L2, an R error on the CleanShared or CleanInvalid of a CBO is logged as BUS_READ with source 6 and the line address.
 
@@ -653,7 +653,7 @@ In the L2, the whole-cache flush probes the L1s that the directory lists for a l
 Reset
 =====
 
-There is one reset domain. While ``rst_ni`` is low every valid and ready output is low, no port accepts a transfer, and RACK, WACK and ``irq_o`` are low. A reset in mid-traffic drops every transaction in flight, and the interconnect resets with the cache (as ACE requires of one ARESETn). After ``rst_ni`` rises, the initialization sweep writes every tag entry Invalid with good ECC and clears the replacement state, one set per cycle. The core port (or inner port) readies stay low until the sweep has ended, at most ``sets`` + 8 rising edges of ``clk_i`` after the first rising edge at which ``rst_ni`` is high (the reset synchronizer takes part of that). AC is accepted during the sweep, and those snoops are answered as misses. APB is accepted from the first cycle after release. The first request accepted after the sweep is handled normally.
+There is one reset domain. While ``rst_ni`` is low every valid and ready output is low, no port accepts a transfer, and RACK, WACK and ``irq_o`` are low. A reset in mid-traffic drops every transaction in flight, and the interconnect resets with the cache (as ACE requires of one ARESETn). After ``rst_ni`` rises, the initialization sweep writes every tag entry Invalid with good ECC and clears the replacement state, one set per cycle. The core port (or inner port) readies stay low until the sweep has ended, at most ``sets`` + 8 rising edges of ``clk_i`` after the first rising edge at which ``rst_ni`` is high (the reset synchronizer takes part of that). AC is accepted during the sweep, and those snoops are answered as misses. PREADY is low while ``rst_ni`` is low and until the third rising edge of ``clk_i`` at which ``rst_ni`` is high. The first request accepted after the sweep is handled normally.
 
 Latencies and bounds
 ====================
@@ -671,7 +671,7 @@ Latencies and bounds
      - at most 4 cycles
    * - CR after the AC handshake, core idle
      - at most 8 cycles
-   * - CR after the AC handshake, saturating core traffic, B within 20 cycles of the last W beat
+   * - CR after the AC handshake, saturating core traffic, W beats accepted without wait, B within 20 cycles of the last W beat
      - at most 32 cycles
    * - L1 probe answer assumed by the L2 snoop figures, probe handshake to last answer transfer
      - 3 cycles

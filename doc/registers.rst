@@ -1,4 +1,4 @@
-The registers sit on a 32-bit APB4 slave with a 12-bit address space, clocked by ``clk`` and reset by ``rst_ni``. Every register is 32 bits wide and 4-byte aligned. Transfers complete without wait states, except that PREADY is low while the block is in reset and in the first cycle after reset ends. PSTRB selects the byte lanes written in read-write registers. PPROT is ignored. An access to an address that is not in the map, or that is not 4-byte aligned, completes with PSLVERR and has no effect. Writes to read-only registers are ignored and complete without an error. Reserved bits read as zero. The C header ``sw/dz_cc_regs.h`` gives the same offsets, masks and shifts.
+The registers sit on a 32-bit APB4 slave with a 12-bit address space, clocked by ``clk`` and reset by ``rst_ni``. Every register is 32 bits wide and 4-byte aligned. Transfers complete without wait states, except that PREADY is held low in reset and for a few cycles after it (the specification's Reset section gives the cycle in which it rises). PSTRB selects the byte lanes written in read-write registers. PPROT is ignored. An access to an address that is not in the map, or that is not 4-byte aligned, completes with PSLVERR and has no effect. Writes to read-only registers are ignored and complete without an error. Reserved bits read as zero. The C header ``sw/dz_cc_regs.h`` gives the same offsets, masks and shifts.
 
 Register map
 ------------
@@ -150,7 +150,7 @@ Software starts a flush by writing START, then polls FLUSH_BUSY until it is clea
 Error log
 ---------
 
-Every error event from the cache carries a class, a source, a physical address and a syndrome. The specification's Errors and ECC section says which event each error produces. Its class bit is set in ERR_STATUS. When the log is empty, the event is also captured in ERR_ADDR_LO, ERR_ADDR_HI, ERR_SYNDROME and ERR_TYPE, and ERR_TYPE.VALID is set. When the log is already full, or when several events arrive in one cycle, the events not captured set OVERFLOW instead. Of several events in one cycle, the one on the lowest-numbered error input is captured. The log is freed when software clears the last set bit of ERR_STATUS. An event in the same cycle as that clear is captured, and it sets its own status bit.
+Every error event from the cache carries a class, a source, a physical address and a syndrome. The specification's Errors and ECC section says which event each error produces. Its class bit is set in ERR_STATUS. When the log is empty, the event is also captured in ERR_ADDR_LO, ERR_ADDR_HI, ERR_SYNDROME and ERR_TYPE, and ERR_TYPE.VALID is set. When the log is already full, or when several events arrive in one cycle, the events not captured set OVERFLOW as well as their class bit. Of several events in one cycle, the one on the lowest-numbered error input is captured. The log is freed when software clears the last set bit of ERR_STATUS. An event in the same cycle as that clear is captured, and it sets its own status bit.
 
 The log registers read as zero while the log is empty. Correctable events (CE_DATA and CE_TAG) also increment CE_COUNT, which stops at 0xFFFF.
 
@@ -198,7 +198,7 @@ The log registers read as zero while the log is empty. Correctable events (CE_DA
      - ERR_STATUS bit number of the logged error (0 to 6)
    * - 6:4
      - SOURCE
-     - 0 load (NC and device loads too), 1 store drain, atomic or NC store, 2 snoop, 3 scrubber, 4 line fill (a posted store dropped after its fill failed too), 5 writeback or victim read, 6 CBO or whole-cache flush, 7 inner port
+     - 0 load (NC and device loads too), 1 store drain, atomic or NC store, 2 snoop, 3 scrubber, 4 line fill, whatever request the fill served (a posted store dropped after its fill failed too), 5 writeback or victim read (also the WriteBack or WriteClean of a CBO or of the whole-cache flush), 6 CBO or whole-cache flush, 7 inner port
    * - 31
      - VALID
      - the log holds an error

@@ -54,6 +54,8 @@ Both tops instantiate ``dz_cache_outer`` (in ``rtl/top``), which wires the MSHR 
 
 Shared primitives (``dz_sram_sp``, ``dz_sram_1r1w``, ``dz_fifo``, ``dz_rr_arb``, ``dz_secded_enc``, ``dz_secded_dec``, ``dz_rst_sync``, ``dz_clk_gate``) live in ``rtl/prim``. RAMs are reached only through the two SRAM wrappers, which have a behavioral model for simulation and map arrays over 4,096 bits onto the ASAP7 fakeram (one-port) and fakeregfile (1R1W) macros for synthesis.
 
+Two modules are in both file lists but neither top instantiates them, so nothing at the ports depends on them. ``dz_clk_gate`` wraps the ASAP7 clock-gating cell and is checked only by the primitives' unit test and lint, because the design gates no clock. ``dz_tag_lookup`` is a stand-alone tag compare over the ways of one set, which only the tag array's unit test uses. The pipes compare tags in their own stage 2.
+
 Arrays
 ======
 

@@ -285,12 +285,12 @@ Rules of the core port:
 
 - Every request gets exactly one response, except a plain ``DZ_ST_STORE``, which is posted and gets none.
 - Responses may come in any order. A tag is not reused on a channel until its response has been seen.
-- The port accepts one load and one store in every cycle while they hit different banks, so a copy loop runs at one load and one store per cycle. A store drain that hits reads only the banks of its partial words. A snoop of a type that can carry data, a miss that moves a valid victim out, a CBO, a flush step and a scrub read every bank for one cycle, and a load that loses its bank to them is replayed, which can cost the port one load cycle each.
+- The port accepts one load and one store in every cycle while they hit different banks. With at least four store-merge entries (``smb_entries``) a copy loop runs at one load and one store per cycle. With fewer, the port waits for store-merge entries to drain, and DzCornerTiny, which has two, runs the loop at about 0.89 loads and 0.44 stores per cycle. A store drain that hits reads only the banks of its partial words. A snoop of a type that can carry data, a miss that moves a valid victim out, a CBO, a flush step and a scrub read every bank for one cycle, and a load that loses its bank to them is replayed, which can cost the port one load cycle each.
 - A cacheable load that hits is answered in cycle 3 when its request handshake is in cycle 0. A load that misses, loses its data bank to the main pipe, meets an ECC error or finds its line pending is replayed and answered later.
 - A load accepted in the same cycle as a store is younger than that store. Every load sees every older store, SC, AMO and CBO_ZERO of this core to the same bytes.
 - Stores to different lines may be performed in any order. A fence is answered when every older store (cacheable or not) has been performed and every older CBO has completed. A cacheable store is performed when its line is Unique in this cache with the data written. An NC or device store is performed when its B has arrived.
 - A release atomic (``rl``) waits for the same condition as a fence before it is performed. Acquire ordering of later accesses is the core's duty: it issues them after the response.
-- A fence or a release atomic returns ``DZ_ERR_BUS`` when a posted store or a writeback has failed since the previous fence or release atomic was answered. The failure itself is logged in the error registers with its address and raises the interrupt. A release atomic that returns ``DZ_ERR_BUS`` this way is not performed: an AMO writes nothing and an SC fails.
+- A fence or a release atomic returns ``DZ_ERR_BUS`` when a posted store or a writeback has failed and no earlier fence or release atomic has reported the failure. It takes the report in the cycle in which every older store has been performed and it goes ahead, so it reports the failures logged up to that cycle. A failure logged later can be neither reported nor undone by it, and the next fence or release atomic reports it. The failure itself is logged in the error registers with its address and raises the interrupt. A release atomic that returns ``DZ_ERR_BUS`` this way is not performed: an AMO writes nothing and an SC fails.
 - Requests must be naturally aligned. A misaligned request is a software error that the cache does not check.
 - A line must not be accessed as cacheable and as NC or device at the same time. The outcome of doing so is undefined.
 - ``ld_ready`` and ``st_ready`` stay low while reset is asserted and until the initialization sweep has finished.
@@ -311,29 +311,41 @@ Cache-block operations
    :header-rows: 1
 
    * - Operation
-     - Line held Unique
-     - Line held Shared or not held
+     - Line held UniqueDirty
+     - Line held SharedDirty
+     - Line held UniqueClean
+     - Line held SharedClean or not held
      - Answered when
    * - ``DZ_ST_CBO_CLEAN``
-     - dirty data written back with WriteClean, line stays valid and clean
-     - dirty local data (SD) is written back with WriteClean first and the line stays SC, then CleanShared is issued on AR after the B
-     - the B (or R) has arrived
+     - written back with WriteClean, the line stays UniqueClean
+     - written back with WriteClean, the line stays SharedClean, then CleanShared is issued on AR after the B
+     - CleanShared is issued on AR, the line stays UniqueClean
+     - CleanShared is issued on AR
+     - the B of the write and the R of the CleanShared have arrived
    * - ``DZ_ST_CBO_FLUSH``
-     - dirty data written back with WriteBack, line invalidated
-     - dirty local data (SD) is written back first, the local copy is invalidated, then CleanInvalid is issued on AR
-     - the B (or R) has arrived
+     - written back with WriteBack, the line is invalidated
+     - written back with WriteBack, the line is invalidated, then CleanInvalid is issued on AR after the B
+     - the line is invalidated with an Evict when Evict notifications are enabled (silently otherwise), then CleanInvalid is issued on AR after the Evict's B
+     - the local copy is invalidated, then CleanInvalid is issued on AR
+     - the B of the write or Evict and the R of the CleanInvalid have arrived
    * - ``DZ_ST_CBO_INVAL``
      - performed as a flush, which Zicbom permits
+     - as a flush
+     - as a flush
      - as a flush
      - as a flush
    * - ``DZ_ST_CBO_ZERO``
      - line written with zeros, UniqueDirty
      - MakeUnique, then installed UniqueDirty with zeros in the same operation
+     - line written with zeros, UniqueDirty
+     - as for SharedDirty
      - the line is Unique and zero
+
+A line held UniqueDirty needs no broadcast, because no other cache can hold a copy of it. A line held clean gets the broadcast, UniqueClean included, because a CleanShared snoop may just have taken its dirty data, which reaches memory only when the interconnect completes that snoop's transaction. The broadcast is ordered behind that transaction.
 
 A snoop can meet the write of a CBO before AWVALID and cancel it (see Where snoops meet local requests). The CBO is then performed again through the main pipe, from the line state the snoop left. A line still dirty here (SharedDirty after a ReadShared, or UniqueDirty after a ReadOnce) is written again, and a line that the snoop took gets the broadcast (CleanShared or CleanInvalid), which reaches the snooper's dirty copy. Memory therefore holds the line's data when a CBO_CLEAN or CBO_FLUSH is answered. The same holds when the CBO waited for an eviction entry of its line that a snoop cancelled.
 
-A CBO on an NC or device address is answered at once with no effect. A flush of a clean line held Unique issues an Evict when Evict notifications are enabled, and drops the line silently otherwise. A CBO whose WriteBack or WriteClean gets a B error is answered with ``DZ_ERR_BUS``, and the next fence reports the error too. The error is final, so a line whose WriteClean failed is clean afterwards, as after a WriteClean that succeeded, and a later snoop never passes it dirty. A CBO whose CleanShared or CleanInvalid gets an R error is answered with ``DZ_ERR_BUS`` as well. No store of this cache was lost in that case, so the next fence does not report it. A CBO on a poisoned line returns ``DZ_ERR_ECC`` and leaves the line poisoned, so the error is never turned into good data in memory. Only CBO_ZERO, which overwrites the whole line, clears the poison.
+A CBO on an NC or device address has no effect and is answered once taken, after a running whole-cache flush like every CBO. A CBO whose WriteBack or WriteClean gets a B error is answered with ``DZ_ERR_BUS``, and the next fence reports the error too. The error is final, so a line whose WriteClean failed is clean afterwards, as after a WriteClean that succeeded, and a later snoop never passes it dirty. A CBO whose CleanShared or CleanInvalid gets an R error is answered with ``DZ_ERR_BUS`` as well. No store of this cache was lost in that case, so the next fence does not report it. A CBO_CLEAN, CBO_FLUSH or CBO_INVAL of a poisoned line returns ``DZ_ERR_ECC`` and leaves the line poisoned, so the error is never turned into good data in memory. Only CBO_ZERO, which overwrites the whole line, clears the poison.
 
 A CBO_ZERO whose MakeUnique is answered with an R error installs nothing. It is then performed again from the line state it finds, and it is answered only once the line is Unique and zero, so it does not return ``DZ_ERR_BUS`` for that error.
 
@@ -342,7 +354,7 @@ Non-cacheable and device accesses
 
 NC and device accesses bypass the arrays as ReadNoSnoop and WriteNoSnoop, one transfer of the request's size. An access wider than the ACE data bus is issued as consecutive transfers of the bus width on the same ID, in ascending address order, with full strobes. Its response carries ``DZ_ERR_BUS`` if any transfer failed, and every failed transfer is logged with its own address. Requests with the same ordering ID use the same AXI ID and are performed in order: a read after a write with the same ordering ID, or a write after a read, waits for the earlier one's response. Requests with different ordering IDs are not ordered. LR and SC to NC or device memory use ARLOCK and AWLOCK, and EXOKAY means success (an SC answered OKAY failed). An SC whose B carries SLVERR or DECERR is answered with ``DZ_ERR_BUS`` and result 1. AXI does not say whether a write answered with an error has changed memory, so such an SC may have written its data, and software must not take the result as a failure that left memory unchanged. A plain NC or device store is posted like a cacheable one.
 
-A release SC (``rl``) to NC or device memory follows the core-port rule for release atomics. It is issued on AW only when every older store has been performed, so an older NC or device store has its B first. When a posted store or a writeback has failed since the last fence or release atomic, the SC is not issued and is answered with ``DZ_ERR_BUS`` and result 1. An NC or device load accepted in the same cycle as such an SC is issued after it. An SC without ``rl`` is not held back.
+A release SC (``rl``) to NC or device memory follows the core-port rule for release atomics. It is issued on AW only when every older store has been performed, so an older NC or device store has its B first. When it reports a failed posted store or writeback, as the core-port rule gives, the SC is not issued and is answered with ``DZ_ERR_BUS`` and result 1. An NC or device load accepted in the same cycle as such an SC is issued after it. An SC without ``rl`` is not held back.
 
 AMOs are performed only in the cache. An AMO to NC or device memory is answered with ``DZ_ERR_BUS`` and has no effect: nothing is issued on ACE and nothing is logged. Without ``rl`` it is answered at once. With ``rl`` it is answered when every older store has been performed, and it takes the report of a failed posted store as a release atomic does.
 
@@ -380,10 +392,10 @@ The cache is an ACE master. It issues the transactions below and answers every s
      - a store, AMO or LR to a line held Shared, or a store merged into a ReadShared that returned Shared
    * - MakeUnique
      - AR
-     - a store-merge entry covering the whole line, or CBO_ZERO, on a line not held Unique (a whole-line entry for a line held poisoned uses CleanUnique)
+     - a store-merge entry covering the whole line, or CBO_ZERO, on a line not held Unique (a whole-line entry for a line held poisoned uses CleanUnique). Whether stores merge into a whole-line entry depends on their timing and on the buffer's room, and is free
    * - CleanShared, CleanInvalid
      - AR
-     - CBO_CLEAN and CBO_FLUSH on a line not held Unique
+     - CBO_CLEAN and CBO_FLUSH on a line not held UniqueDirty
    * - WriteBack
      - AW, W
      - a dirty victim or a flush of a dirty line
@@ -483,7 +495,7 @@ AC requests are queued. CR responses, and CD data for responses with DataTransfe
      - UC / W S P D
      - poisoned / W S E D
    * - DVM Message, DVM Complete
-     - CR 0 at once, no state change
+     - CR 0, no state change (see TLB-maintenance sideband)
      -
      -
      -
@@ -521,7 +533,7 @@ Where snoops meet local requests
    * - a line written back by a WriteClean that has raised AWVALID
      - the snoop waits for the B and then acts on the line, which is clean by then
    * - an AMO read-modify-write in progress
-     - the snoop waits until the write is done, a few cycles
+     - the snoop waits until the AMO's write has passed the main pipe. When no other request competes for the main pipe, its CR is valid at most 17 cycles after its AC handshake
    * - a live LR reservation inside its window
      - the snoop waits until the window ends (see Atomics)
 
@@ -548,7 +560,7 @@ Requirements on the interconnect
 TLB-maintenance sideband
 ========================
 
-DVM Message snoops are answered with CR 0 at once (in AC order) and forwarded on the sideband, one message per handshake.
+DVM Message snoops are forwarded on the sideband, one message per handshake. The sideband has a buffer of one message, its output register, which is free when ``tlbm_valid_o`` is low or ``tlbm_ready_i`` is high. The last AC transfer of a message is answered with CR 0, in AC order, once that buffer has taken the message, so a stalled sideband holds that CR and every later one. The first transfer of a two-part message, and a DVM Complete snoop, are answered with CR 0 in AC order without waiting for the sideband.
 
 .. list-table:: ``dvm_msg_t``
    :header-rows: 1
@@ -617,7 +629,7 @@ A way whose tag was lost in both copies is never a victim and never hits. Any ac
 
 Bus errors:
 
-- R errors (SLVERR, DECERR) on a line fill install nothing and answer every merged request with ``DZ_ERR_BUS``. A posted store whose fill failed is dropped and logged as a bus error. A fill answered with PassDirty and an error installs the line poisoned, and a waiting partial store to it is dropped and logged the same way. A ReadShared answered with PassDirty, IsShared and an error installs the line in the poisoned Shared state, the state of a line poisoned while SharedDirty (see Snoops), because other caches may still hold clean copies. This holds in the L1 and in the L2.
+- R errors (SLVERR, DECERR) on a line fill install nothing and answer every merged request with ``DZ_ERR_BUS``. A posted store whose fill failed is dropped and logged as a bus error. A fill answered with PassDirty and an error installs the line poisoned, and its merged requests are answered ``DZ_ERR_BUS``. A partial store that waited for it is dropped and logged as above. A ReadShared answered with PassDirty, IsShared and an error installs the line in the poisoned Shared state, the state of a line poisoned while SharedDirty (see Snoops), because other caches may still hold clean copies. This holds in the L1 and in the L2.
 - B errors on WriteBack, WriteClean and NC writes are logged.
 - In the L1 and the L2, an R error on the CleanShared or CleanInvalid of a CBO is logged as BUS_READ with source 6 and the line address.
 
@@ -636,12 +648,12 @@ In the L2 the repair is the same main-pipe operation with these differences:
 - A CBO is not retried after its repair. A Clean or Flush of a dirty line reads the line as a dirty victim is read. When the read finds an uncorrectable word, nothing is written, the line goes back into its way with its state and directory, its repair poisons it, and the CBO is acknowledged with ``DZ_ERR_ECC`` as for a poisoned line. A Flush or Inval of a clean line whose read finds an uncorrectable word invalidates the line as usual but sends no Evict, and it is acknowledged without an error after its broadcast.
 - A grant, snoop or victim read that finds an uncorrectable word in a line that is not poisoned logs UE_DATA itself, with the first such word and its own source (7, 2 or 5), besides posting its repair. The repair logs the error again when it still finds it. The read's own entry keeps the error logged when a snoop takes the line, the way goes to a fill, or an L1's dirty data overwrites the word before the repair runs.
 
-In the L2, the whole-cache flush probes the L1s that the directory lists for a line before it acts on the line. With INVALIDATE 1 they are probed with invalidate, and their dirty data is merged into the line before the line is written back and invalidated (a clean line leaves with Evict when Evict notifications are enabled). With INVALIDATE 0 an L1 that may hold the line Unique is probed with clean, and its dirty data goes into the WriteClean. A line with an error that would leave waits for its repair first, so it never leaves as good data. A dirty line is read once more for its write, as a dirty victim is, and when that read finds an uncorrectable word (one that arrived after the check) the line goes back into its way with its state and directory, nothing is written, its repair poisons it, and the walk goes on to the next way.
+In the L2, the whole-cache flush probes the L1s that the directory lists for a line before it acts on the line. With INVALIDATE 1 they are probed with invalidate, and their dirty data is merged into the line before the line is written back and invalidated. With INVALIDATE 0 an L1 that may hold the line Unique is probed with clean, and its dirty data goes into the WriteClean. A line with an error that would leave waits for its repair first, so it never leaves as good data. A dirty line is read once more for its write, as a dirty victim is, and when that read finds an uncorrectable word (one that arrived after the check) the line goes back into its way with its state and directory, nothing is written, its repair poisons it, and the walk goes on to the next way.
 
 Reset
 =====
 
-There is one reset domain. While ``rst_ni`` is low every valid and ready output is low, no port accepts a transfer, and RACK, WACK and ``irq_o`` are low. A reset in mid-traffic drops every transaction in flight, and the interconnect resets with the cache (as ACE requires of one ARESETn). After ``rst_ni`` rises, the initialization sweep writes every tag entry Invalid with good ECC and clears the replacement state, one set per cycle. The core port (or inner port) readies stay low until the sweep has ended, at most ``sets`` + 8 rising edges of ``clk_i`` after the first rising edge at which ``rst_ni`` is high (the reset synchronizer takes part of that). AC is accepted during the sweep, and those snoops are answered as misses. APB is accepted from the first cycle after release. The first request accepted after the sweep is handled normally.
+There is one reset domain. While ``rst_ni`` is low every valid and ready output is low, no port accepts a transfer, and RACK, WACK and ``irq_o`` are low. A reset in mid-traffic drops every transaction in flight, and the interconnect resets with the cache (as ACE requires of one ARESETn). After ``rst_ni`` rises, the initialization sweep writes every tag entry Invalid with good ECC and clears the replacement state, one set per cycle. The core port (or inner port) readies stay low until the sweep has ended, at most ``sets`` + 8 rising edges of ``clk_i`` after the first rising edge at which ``rst_ni`` is high (the reset synchronizer takes part of that). AC is accepted during the sweep, and those snoops are answered as misses. PREADY is low while ``rst_ni`` is low and until the third rising edge of ``clk_i`` at which ``rst_ni`` is high. The first request accepted after the sweep is handled normally.
 
 Latencies and bounds
 ====================
@@ -659,7 +671,7 @@ Latencies and bounds
      - at most 4 cycles
    * - CR after the AC handshake, core idle
      - at most 8 cycles
-   * - CR after the AC handshake, saturating core traffic, B within 20 cycles of the last W beat
+   * - CR after the AC handshake, saturating core traffic, W beats accepted without wait, B within 20 cycles of the last W beat
      - at most 32 cycles
    * - L1 probe answer assumed by the L2 snoop figures, probe handshake to last answer transfer
      - 3 cycles
@@ -785,7 +797,7 @@ Clean, Flush and Inval probe the L1 copies first and then act on the L2 line as 
      - invalidated (Evict when ``CTRL.EVICT_EN`` is set)
      - CleanInvalid, unless the L2 held the line UniqueDirty
 
-A line the L2 does not hold is not probed and gets the broadcast alone. A line held UniqueClean gets the broadcast too, because a CleanShared snoop may just have taken its dirty data, which reaches memory only when the interconnect completes that snoop's transaction. The broadcast is ordered behind that transaction, so memory holds the data when the CBO is acknowledged. The acknowledge (``DZ_GNT_ACK``, not acknowledged with ``gnt_ack``) is sent when the B of the write and the R of the broadcast have arrived, with ``DZ_ERR_BUS`` when either had an error. A poisoned line is not written: the CBO is acknowledged at once with ``DZ_ERR_ECC`` and the line stays poisoned.
+A line the L2 does not hold is not probed and gets the broadcast alone. A line held UniqueClean gets the broadcast too, for the reason given under Cache-block operations, so memory holds the data when the CBO is acknowledged. The acknowledge (``DZ_GNT_ACK``, not acknowledged with ``gnt_ack``) is sent when the B of the write and the R of the broadcast have arrived, with ``DZ_ERR_BUS`` when either had an error. A Clean, Flush or Inval of a poisoned line writes nothing: it is acknowledged at once with ``DZ_ERR_ECC`` and the line stays poisoned. A Zero of a poisoned line is acknowledged Unique without an error and makes the line good, as Errors and ECC gives.
 
 - The L2 performs one CBO at a time. Another CBO waits until the acknowledge of the first has been sent.
 - A CBO that arrives while a whole-cache flush runs waits until the flush has ended, and acts on the line as the flush left it.

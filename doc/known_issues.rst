@@ -44,7 +44,7 @@ The L2 holds a DVM Complete until the CR handshake of its Sync and keeps at most
    * - ``l2tb_rand_full_b1_s26101``, ``l2tb_rand_full_b5_s66101``, ``l2tb_rand_full_b5_s66102``
      - stale data granted. At build 5 (seed 66100) it happens to line 0x120000 of L2 0 at cycle 82,401: L1 1 answers a CleanShared snoop's early probe with older data (82,357) and the GetUnique's Inval probe with newer data (82,368), the acquire's merge comes first (82,378), the snoop's merge writes the older data (82,390), and the GetUnique is granted it (82,393). Seed 26106 at build 1 fails early, at cycle 4,319 on line 0x120000 of L2 1 (answers with data at 4,283 and 4,291, the acquire's merge at 4,298, the CleanShared snoop's merge at 4,310, the grant at 4,313), and is the shortest run of this race in the list. Seed 66101 shows the same order in L2 3 on line 0x110000 (answers with data at 193,487 and 193,499, the acquire's merge at 193,506, the CleanShared snoop's merge at 193,519, a GetShared granted older data at 193,524), and seed 66102 in L2 3 on line 0x138000 (answers with data at 105,804 and 105,816, merges at 105,824 and 105,837, a GetUnique granted older data at 105,847). At build 1 (cycle 76,085, line 0x200000 of L2 1). L2 1 grants L1 1 Unique (UniqueDirty, cycle 76,028), a CleanShared snoop sends its early Clean probes (76,033), and L1 0's Upgrade opens an Inval probe job to L1 1 (76,034). L1 1 answers the snoop's probe with its dirty data (76,046) and the Upgrade's probe with data again after a store (76,056). The Upgrade's merge writes the newer data (76,064), the snoop then answers from its older data (CR W S P D, 76,075) and its merge writes that older data over the line (76,076), and the Upgrade is granted Unique with data that is not the latest (76,079). The same race as ``l2tb_stale_order_b1`` Found on the RTL of 28d8e6d. On the RTL of 6ccb509, with the one-probe-job rule and the L2 fixes that came with it, ``l2tb_rand_full_b1_s26106``, ``l2tb_rand_full_b5_s66100`` pass, and the others were not run again
    * - ``l2tb_stress_pf_b1_s14103``, ``l2tb_stress_pf_b3_s34102``, ``l2tb_stress_pf_b5_s54102``
-     - sweep seeds (``stress_pf``, prefetching on). The last three stop with the same message (build 1 at cycle 162,765 on master 0, build 3 at 606,970 on master 0, build 5 at 230,100 on master 1) and were not traced. In the sweep with the per-Sync sink only ``stress_pf`` runs stopped on this message, 4 of the 8 that ran. In the first, L2 1 takes a DVM Sync on AC in cycle 403,602 with no earlier snoop waiting for its CR (the CR of the snoop before it came at 403,585), and issues its DVM Complete on AR in cycle 403,611 with the Sync's CR still not sent. The interconnect counts a Sync as open from its CR and stops the run at 403,612 (DVM Complete without an open DVM Sync). The specification answers DVM messages with CR 0 at once in AC order, and it does not state the order of that CR and the Complete, as in ``l2tb_stress_reset_limit_b1_s1203`` Found on the RTL of 28d8e6d. On the RTL of 6ccb509, with the one-probe-job rule and the L2 fixes that came with it, ``l2tb_stress_pf_b1_s14102`` pass, and the others were not run again
+     - sweep seeds (``stress_pf``, prefetching on). The last three stop with the same message (build 1 at cycle 162,765 on master 0, build 3 at 606,970 on master 0, build 5 at 230,100 on master 1) and were not traced. In the sweep with the per-Sync sink only ``stress_pf`` runs stopped on this message, 4 of the 8 that ran. In the first, L2 1 takes a DVM Sync on AC in cycle 403,602 with no earlier snoop waiting for its CR (the CR of the snoop before it came at 403,585), and issues its DVM Complete on AR in cycle 403,611 with the Sync's CR still not sent. The interconnect counts a Sync as open from its CR and stops the run at 403,612 (DVM Complete without an open DVM Sync). The specification then did not state the order of that CR and the Complete, as in ``l2tb_stress_reset_limit_b1_s1203``. It now holds the Complete until the CR handshake of its Sync (TLB-maintenance sideband). Found on the RTL of 28d8e6d. On the RTL of 6ccb509, with the one-probe-job rule and the L2 fixes that came with it, ``l2tb_stress_pf_b1_s14102`` pass, and the others were not run again
    * - ``l2tb_stress_ecc_b3_s31101``
      - a sweep seed (``stress_ecc``, build 3). L2 0 holds line 0x480000 SharedDirty. A CleanShared from L2 1 (AC at cycle 17,135) reads a word that is uncorrectable, and L2 0 answers S P E D (CR at 17,143) and writes the line SharedClean. The interconnect writes no data that came with Error, answers the CleanShared with SLVERR, and memory keeps older contents. The ReadUnique of L2 1 (AC at 17,195) finds the line gone from L2 0 (CR 00000 at 17,203), and the checker stops on a dirty line not supplied. It is the case of ``l2tb_stress_all_b3_s33100`` (a non-invalidating snoop of a dirty line whose read finds an uncorrectable word passes PassDirty with Error and makes the line clean) Found on the RTL of 28d8e6d. On the RTL of 6ccb509, which keeps such a line dirty, the run stops earlier on another fault: at cycle 12,371 a load of core 0 returns byte 0xe2 of 0x5002cc, the line's initial contents, older than the core's own earlier store, and loads of 0x5002e2 and 0x5002f2 of cores 0 and 3 do the same up to cycle 16,972. This is stale data in a run with double-bit flips, and it has not been traced (``make sweep-l2 TESTS='^l2tb_stress_ecc_b3_s31101$'``)
    * - ``l2tb_stress_all_b5_s53100``

@@ -191,8 +191,10 @@ module dz_pipe_l2_main_arb #(
 
   logic inst_writes;
 
-  // Only a MakeUnique install writes data (the zero line)
-  assign inst_writes = (mshr_ent_op_i[inst_idx_i] == DZ_MSHR_MAKE_UNIQUE);
+  // Only a Zero install writes data (the zero line): a MakeUnique, or a CleanUnique of a
+  // poisoned line
+  assign inst_writes = (mshr_ent_op_i[inst_idx_i] == DZ_MSHR_MAKE_UNIQUE) ||
+                       (!inst_prefetch && (waiter_op_q[inst_idx_i] == DZ_ACQ_ZERO));
   assign inst_ok = inst_valid_i && !inst_hold_i[inst_idx_i] && !set_busy(
       inst_line_i[SetBits-1:0]
   ) && (inst_prefetch || port_ok_o[inst_src]) && (writer_ok || !inst_writes);
@@ -212,9 +214,13 @@ module dz_pipe_l2_main_arb #(
   assign put_ok = put_any && !set_busy(
       put_line_i[put_idx][SetBits-1:0]
   ) && (writer_ok || !put_writes);
+  // A Zero that hits a poisoned line writes the zero line
+  logic acq_writes;
+
+  assign acq_writes = acq_i.op == DZ_ACQ_ZERO;
   assign acq_ok = acq_valid_i && !init_active_i && !set_busy(
       acq_i.addr[dz_offset_bits(Cfg)+:SetBits]
-  );
+  ) && (writer_ok || !acq_writes);
 
   assign pd_ready_o = pd_merge_take || pd_direct_take;
 
@@ -332,6 +338,7 @@ module dz_pipe_l2_main_arb #(
       s0_op.src = acq_src_i;
       s0_op.tag = acq_i.tag;
       s0_op.acq_op = acq_i.op;
+      s0_writes = acq_writes;
       credit_take[acq_src_i] = 1'b1;
     end else if (fl_ok) begin
       fl_ready_o       = 1'b1;

@@ -408,6 +408,11 @@ module dz_pipe_l2_main_decide #(
   assign s2_cbo_flush = s2_op_i.acq_op != DZ_ACQ_CLEAN;
   assign s2_cbo_write = dz_state_dirty(s2_hit_state) || (s2_cbo_flush && evict_notify_i);
 
+  // A Zero overwrites the whole line, so it turns a poisoned line good
+  logic s2_zero;
+
+  assign s2_zero = s2_op_i.acq_op == DZ_ACQ_ZERO;
+
   // STAGE 2: DECISION
   decision_t s2_dec;
 
@@ -676,13 +681,15 @@ module dz_pipe_l2_main_decide #(
           end
         end else if ((mshr_ent_op_i[s2_dec.mshr_idx] == DZ_MSHR_CLEAN_UNIQUE) &&
                      (mshr_ent_lost_i[s2_dec.mshr_idx] || !s2_hit)) begin
-          // The Shared copy was taken while the upgrade was pending: fetch the line again
+          // The Shared copy was taken while the upgrade was pending: fetch the line again. A
+          // Zero needs no data, and its MakeUnique cannot bring back a poisoned copy.
           s2_dec.mshr_op  = DZ_MSHR_CMD_REISSUE;
-          s2_dec.mshr_req = DZ_MSHR_READ_UNIQUE;
+          s2_dec.mshr_req = s2_zero ? DZ_MSHR_MAKE_UNIQUE : DZ_MSHR_READ_UNIQUE;
         end else begin
           s2_dec = grant_hit(s2_dec, s2_op_i.way, s2_inst_next, s2_dir_data, s2_dir_grant);
           s2_dec.mshr_done = 1'b1;
-          if (mshr_ent_op_i[s2_dec.mshr_idx] == DZ_MSHR_MAKE_UNIQUE) begin
+          if ((mshr_ent_op_i[s2_dec.mshr_idx] == DZ_MSHR_MAKE_UNIQUE) ||
+              (s2_zero && dz_state_poisoned(s2_states[s2_op_i.way]))) begin
             // Zero: the way holds the zero line before any snoop can see it
             s2_dec.tag_state = DZ_STATE_UD;
             s2_dec.zero      = 1'b1;
@@ -812,7 +819,7 @@ module dz_pipe_l2_main_decide #(
           end else if (s2_dir_probe != '0) begin
             s2_dec = probe_then_wait(s2_dec, s2_hit_way, s2_dir_probe, s2_dir_probe_op);
           end else if (s2_dir_need_unique && !s2_l2_unique &&
-                       !dz_state_poisoned(s2_hit_state)) begin
+                       (s2_zero || !dz_state_poisoned(s2_hit_state))) begin
             // Make the line Unique on ACE, no victim; the install grants it
             if (!s2_mshr_free) begin
               s2_dec.rq_cond = DZ_RQ_ANY_MSHR;
@@ -825,6 +832,11 @@ module dz_pipe_l2_main_decide #(
               s2_dec.waiter_wr = 1'b1;
               s2_dec.rq_done   = 1'b1;
             end
+          end else if (s2_zero && dz_state_poisoned(s2_hit_state)) begin
+            s2_dec = grant_hit(s2_dec, s2_hit_way, DZ_STATE_UD, s2_dir_data, s2_dir_grant);
+            s2_dec.zero    = 1'b1;
+            s2_dec.data_wr = 1'b1;
+            s2_dec.rq_done = 1'b1;
           end else begin
             s2_dec = grant_hit(s2_dec, s2_hit_way, s2_hit_state, s2_dir_data, s2_dir_grant);
             s2_dec.rq_done = 1'b1;

@@ -237,6 +237,11 @@ module dz_pipe_l2_main_snoop #(
         dec.mshr_op  = DZ_MSHR_CMD_MARK_LOST;
         dec.mshr_idx = mshr_idx_i;
       end
+    end else begin
+      // A miss ahead of the line's pending read. Its early probes may still be unanswered, so
+      // the install, which grants the line, waits until the job has ended.
+      dec.snp_hold     = mshr_hit_i;
+      dec.snp_hold_idx = mshr_idx_i;
     end
   end
 

@@ -73,7 +73,7 @@ L2 top-level testbench
 - Each agent keeps its own line states and data. It performs random loads and stores on its copy, sends GetShared, GetUnique, Upgrade, Zero, Clean, Flush, Inval, UcRead and UcWrite, evicts with PutClean or PutDirty, acknowledges every data, Upgrade and Zero grant one to four cycles after its last beat, and answers probes after a set or random delay. In the stress runs every probe is taken in the cycle it is offered, and the delay, drawn from 0 to 3 cycles, ends at the answer's last transfer, the limit that the specification gives: the answer is made as late as that allows, counting the release beats queued ahead of it, and its beats follow without a gap. A Put already queued for the probed line leaves ahead of the answer on the release channel. Every agent prints how many answers ended 0, 1, 2 and 3 cycles after their probe handshake and how many later. An answer that carries a line of four transfers (builds 3 and 5) cannot end within 3 cycles of a probe taken by a registered agent, and an answer behind a Put or another answer ends later too, so those are counted as later.
 - Loads go through the scoreboard like core loads. Every store makes a new version of its line, and every line the L2 hands over is checked against those versions: grant data must be the latest version, snoop data must be a version current between the AC handshake and the last CD beat, and memory after a CBO or a cleaning snoop round must hold a version at least as new as the request. Dirty data that a snoop passed reaches memory only when the interconnect resolves that snoop's round, which may come after the CBO's acknowledge, so the check after a CBO waits while a round of the line holds dirty data that has been passed. A snoop whose CR has not yet passed the data does not count. The rule tests ``l2tb_cbo_race_b1`` and ``l2tb_cbo_pair_b1`` check memory at the acknowledge itself, without that wait, as the specification requires.
 - At every grant and store no other L1 of any L2 may hold the line against the single-writer rule.
-- No line grant (data, Upgrade or Zero) may begin while a probe of that line to the same L1 waits for the last transfer of its answer, and no probe may reach an L1 between a grant of the line and its acknowledge.
+- No beat of a line grant (data, Upgrade or Zero) may be sent while a probe of that line to the same L1 waits for the last transfer of its answer, and no probe may reach an L1 between a grant of the line and its acknowledge.
 - Uncached requests run several at a time per agent, LR and SC among them. Each address keeps one ordering ID, so the scoreboard sees program order for it. On ACE a read and a write with one NC or device ID must never be outstanding together.
 - An error-injection backdoor (the same bound RAM models as the L1 feature tests) flips bits in the L2's data and tag RAMs. A line is found in its way by its data. The ECC tests drive APB to read the error log, CE_COUNT and the interrupt, to run the scrubber and to start whole-cache flushes.
 - DVM messages sent to an L2 must leave on its TLB-maintenance sideband in order, with the same first and second address and the same two-part flag, and every DVM Sync must be completed on AR, after its CR handshake. The sideband model reports each forwarded Sync done once, in order, 4 cycles after it was forwarded, unless a test holds the reports back.
@@ -146,6 +146,10 @@ Each of these directed tests sets up one rule of the specification at the L2 por
      - L1 0 or L1 1 holds a line Unique and dirty, and a ReadShared snoop takes its data with ``poison``. The CR must be W S E D and the L1 must keep a Shared copy. The L2 then holds the line poisoned Shared: CleanShared and ReadOnce answer S E D (WasUnique clear), a clean whole-cache flush writes nothing of it and logs POISON, a GetUnique gets ``DZ_ERR_ECC``, and a ReadUnique takes it with P E D and leaves no L1 copy
    * - ``l2tb_ecc_clean_unique_b1``
      - L2 1 holds a line SharedDirty beside a clean copy in L2 0 and is poisoned by a double-bit error. A GetUnique of L1 0 makes L2 0 issue CleanUnique. L2 1 must answer the CleanInvalid with P E D and drop the line, the CleanUnique gets SLVERR, the Get is answered ``DZ_ERR_BUS``, a later CleanShared finds L2 0 Shared and L2 1 without the line, and memory is unchanged
+   * - ``l2tb_zero_poison_b1``, ``l2tb_zero_poison_b5``
+     - L1 0 writes a line it holds Unique and gives it back with ``poison``, in a PutDirty or in its answer to the probe of a GetShared from L1 1, which must be granted ``DZ_ERR_ECC``. A Zero from L1 0 must then be acknowledged Unique without an error, and a later GetShared or GetUnique of L1 1, after L1 0 has put the zero line or when it probes L1 0, must get zeros without an error. Every one of the 8 rounds must reach the poisoned line before its Zero
+   * - ``l2tb_grant_probe_fill_b1``, ``l2tb_grant_probe_fill_b5``
+     - L1 0 misses with GetShared or GetUnique, the read takes 60 cycles, and a MakeInvalid, ReadUnique, CleanInvalid or ReadShared snoop of the line reaches L2 0 0 to 40 cycles after the AR, so it is ordered first. Both L1s answer its early probes 40 cycles after the probe handshake. No beat of the grant to L1 0 may come before L1 0's answer. The test counts the rounds whose first R beat arrived while that probe was unanswered, and fails when a snoop type has none or when an R came before the snoop's CR
 
 Stress runs
 -----------

@@ -34,6 +34,7 @@ module dz_l2tb_l1 #(
     longint     hs_cycle;
     longint     first_beat;
     int         beats;
+    bit         overtook;  // a beat was sent while a probe of the line waited for its answer
     line_t      data;
   endclass
 
@@ -374,12 +375,16 @@ module dz_l2tb_l1 #(
   endfunction
 
   // GRANTS
-  // A line is never granted while a probe of it to this L1 waits for its answer
+  // No beat of a line grant is sent while a probe of the line to this L1 waits for its answer.
+  // A grant is reported once, at its first beat that overtakes a probe.
+  function automatic void line_grant_beat(acq_rec r);
+    if (!probes_open[Agent].exists(r.line) || r.overtook) return;
+    r.overtook = 1'b1;
+    fail($sformatf("L1 %0d: %s %h granted (beat %0d) while %0d probes of the line wait for their answer",
+                   Agent, r.op.name(), r.line, r.beats, probes_open[Agent][r.line]));
+  endfunction
+
   function automatic void line_grant_begins(acq_rec r);
-    if (probes_open[Agent].exists(r.line)) begin
-      fail($sformatf("L1 %0d: %s %h granted while %0d probes of the line wait for their answer",
-                     Agent, r.op.name(), r.line, probes_open[Agent][r.line]));
-    end
     if (probe_answered[Agent].exists(r.line) && probe_answered[Agent][r.line] >= r.hs_cycle) begin
       grants_after_answer[Agent]++;
       cover_hit("l2_grant_of_request_taken_before_probe_answer");
@@ -646,6 +651,9 @@ module dz_l2tb_l1 #(
               line_grant_begins(r);
             end
           end
+          if (r.op inside {DZ_ACQ_GET_SHARED, DZ_ACQ_GET_UNIQUE, DZ_ACQ_UPGRADE, DZ_ACQ_ZERO}) begin
+            line_grant_beat(r);
+          end
           if (r.beats < Beats) r.data[r.beats*WordBits+:WordBits] = rsp_i.gnt.data;
           r.beats++;
           if (rsp_i.gnt.op == DZ_GNT_DATA) begin
@@ -709,6 +717,7 @@ module dz_l2tb_l1 #(
         if (upgrade_open_on(p.line)) cover_hit("l2_probe_while_upgrade_open");
         if (put_dirty_queued(p.line)) cover_hit("l2_probe_crosses_put_dirty");
         probes_seen[Agent]++;
+        probe_taken[Agent][p.line] = longint'(cycle);
         probes_open[Agent][p.line] = probes_open[Agent].exists(p.line) ?
                                      probes_open[Agent][p.line] + 1 : 1;
         probe_last_line[Agent] = p.line;

@@ -106,6 +106,7 @@ package dz_l2tb_pkg;
   addr_t  probe_last_line[MaxAgents];
   dz_prb_op_e probe_last_op[MaxAgents];
   int     probes_open[MaxAgents][addr_t];      // probes of the line without their last answer transfer
+  longint probe_taken[MaxAgents][addr_t];      // last probe handshake of the line
   longint probe_answered[MaxAgents][addr_t];   // last answer transfer of a probe of the line
   longint grants_after_answer[MaxAgents];      // line grants whose request was taken before an answer of the line
 
@@ -246,6 +247,10 @@ package dz_l2tb_pkg;
   int         obs_fetches[MaxL2s][addr_t];  // coherent reads of a line with data, for refetch checks
   addr_t      obs_rack_due[MaxL2s][$];     // lines of finished reads, in RACK order
   addr_t      obs_failed_make[$];          // lines of MakeUniques answered with an error
+  bit         obs_r_busy[MaxL2s][int];      // reads with their first R beat taken, by ARID
+  longint     obs_fill_cycle[MaxL2s][addr_t];      // first R beat of the last fetch of a line
+  bit         obs_fill_snoop_open[MaxL2s][addr_t]; // a snoop of the line had no CR at that beat
+  bit         obs_fill_probe_open[MaxAgents][addr_t];  // a probe of the line to the L1 was unanswered
   snoop_obs_t obs_ac[MaxL2s][$];
   snoop_obs_t obs_cd_due[MaxL2s][$];
   snoop_obs_t obs_answered[MaxL2s][$];   // every CR, in order, for directed checks
@@ -255,6 +260,7 @@ package dz_l2tb_pkg;
   function automatic void obs_clear(int unsigned k);
     obs_reads[k].delete();
     obs_rack_due[k].delete();
+    obs_r_busy[k].delete();
     nc_reads_open[k].delete();
     nc_writes_open[k].delete();
     obs_ac[k].delete();
@@ -327,8 +333,25 @@ package dz_l2tb_pkg;
     return obs_fetches[l2].exists(line) ? obs_fetches[l2][line] : 0;
   endfunction
 
+  // What was still open at the first R beat of a fetch
+  function automatic void obs_r_beat(int unsigned l2, int id);
+    obs_read_t rd;
+    if (obs_r_busy[l2].exists(id)) return;
+    obs_r_busy[l2][id] = 1'b1;
+    if (!obs_reads[l2].exists(id) || obs_reads[l2][id].size() == 0) return;
+    rd = obs_reads[l2][id][0];
+    if (!(rd.kind inside {OBS_READ_SHARED, OBS_READ_UNIQUE})) return;
+    obs_fill_cycle[l2][rd.line] = longint'(cycle);
+    obs_fill_snoop_open[l2][rd.line] = snoop_waits_for_cr(l2, rd.line);
+    for (int unsigned p = 0; p < ports_per_l2; p++) begin
+      obs_fill_probe_open[l2 * ports_per_l2 + p][rd.line] =
+          probes_open[l2 * ports_per_l2 + p].exists(rd.line);
+    end
+  endfunction
+
   function automatic void obs_r_last(int unsigned l2, int id, logic [3:0] resp);
     obs_read_t rd;
+    obs_r_busy[l2].delete(id);
     nc_close(l2, id, 1'b0);
     if (!obs_reads[l2].exists(id) || obs_reads[l2][id].size() == 0) return;
     rd = obs_reads[l2][id].pop_front();

@@ -1156,3 +1156,217 @@
       end
       final_check();
     endtask
+
+    // ZERO OF A POISONED LINE
+    // L1 0 writes a line it holds Unique and gives it back with poison, in a PutDirty or in its
+    // answer to the probe of a GetShared from L1 1, so L2 0 holds the line poisoned and a Get of
+    // it is granted DZ_ERR_ECC. A Zero from L1 0 writes the whole line, so it is acknowledged
+    // Unique without an error and the line is good again. A later Get of L1 1, made after L1 0
+    // has put the zero line or answered by a probe of L1 0, gets zeros without an error.
+    task t_zero_poison();
+      int reached;
+      int cleared;
+      u_ic.set_mode_fast();
+      quiet_agents(FastAnswer);
+      reached = 0;
+      cleared = 0;
+      for (int round = 0; round < 8; round++) begin
+        bit by_put;
+        bit put_back;
+        dz_acq_op_e later_op;
+        addr_t line;
+        l2tb_job g;
+        l2tb_job z;
+        string how;
+        by_put = round % 2 == 0;
+        put_back = (round / 2) % 2 == 0;
+        later_op = (round < 4) ? DZ_ACQ_GET_SHARED : DZ_ACQ_GET_UNIQUE;
+        how = by_put ? "poisoned PutDirty" : "poisoned probe answer";
+        line = far_line(120 + round);
+        setup(0, line, SET_L1_DIRTY);
+        if (state_of(0, line) != L1_U || !agent_dirty(0, line)) begin
+          fail($sformatf("zero poison round %0d: L1 0 holds line %h %s, not Unique and dirty",
+                         round, line, state_of(0, line).name()));
+          continue;
+        end
+
+        // Poison the L2 copy
+        agent_poison[0] = 1'b1;
+        if (by_put) begin
+          do_job(0, J_PUT, line);
+          wait_all_idle();
+          agent_poison[0] = 1'b0;
+        end
+        g = get(1, DZ_ACQ_GET_SHARED, line);
+        g.err_ok = 1'b1;
+        wait_job(g);
+        wait_all_idle();
+        agent_poison[0] = 1'b0;
+        if (state_of(1, line) != L1_I) do_job(1, J_PUT, line);
+        wait_all_idle();
+        if (g.err != DZ_ERR_ECC) begin
+          fail($sformatf("zero poison round %0d: after a %s of line %h a GetShared was granted with %s, so the line is not held poisoned",
+                         round, how, line, g.err.name()));
+          drop_everywhere(line);
+          continue;
+        end
+        reached++;
+
+        // Zero from L1 0, which holds the line Shared after its probe answer or nothing after
+        // its Put
+        z = job(0, J_ZERO, line);
+        z.err_ok = 1'b1;
+        wait_job(z);
+        wait_all_idle();
+        $display("zero poison round %0d: line %h after a %s, Zero at %0d acknowledged at %0d with %s, L1 0 holds it %s",
+                 round, line, how, z.acq_cycle, z.gnt_cycle, z.err.name(),
+                 state_of(0, line).name());
+        if (z.err != DZ_ERR_NONE || state_of(0, line) != L1_U) begin
+          fail($sformatf("zero poison round %0d: Zero of line %h held poisoned after a %s acknowledged with %s, L1 0 holds it %s, expected Unique without an error",
+                         round, line, how, z.err.name(), state_of(0, line).name()));
+        end else begin
+          poisoned_line.delete(line);
+          cleared++;
+        end
+
+        // The zero line is good again
+        begin
+          int probes_before;
+          if (put_back && state_of(0, line) != L1_I) do_job(0, J_PUT, line);
+          wait_all_idle();
+          probes_before = agent_probes[0];
+          g = get(1, later_op, line);
+          g.err_ok = 1'b1;
+          wait_job(g);
+          wait_all_idle();
+          $display("zero poison round %0d: %s of line %h (L1 0 %s) granted with %s, L1 0 probed %0d times",
+                   round, later_op.name(), line, put_back ? "put the line first" : "kept the line",
+                   g.err.name(), agent_probes[0] - probes_before);
+          if (g.err != DZ_ERR_NONE || state_of(1, line) == L1_I) begin
+            fail($sformatf("zero poison round %0d: %s of line %h after the Zero granted with %s, expected zeros without an error",
+                           round, later_op.name(), line, g.err.name()));
+          end else if ((held[1][line].data & line_mask()) != '0) begin
+            fail($sformatf("zero poison round %0d: %s of line %h after the Zero granted %s, expected zeros",
+                           round, later_op.name(), line, line_hex(held[1][line].data)));
+          end
+        end
+        drop_everywhere(line);
+      end
+      $display("zero poison: %0d of 8 lines held poisoned before their Zero, %0d made good by it",
+               reached, cleared);
+      if (reached != 8) fail($sformatf("only %0d of 8 lines were held poisoned before the Zero",
+                                       reached));
+      final_check();
+    endtask
+
+    // GRANT OF A FILL WHILE AN EARLY PROBE IS UNANSWERED
+    // L1 0 misses with GetShared or GetUnique, and a snoop of the line reaches L2 0 after the
+    // read's AR and before its R, so the snoop is ordered first and finds the line not held. Its
+    // early probes reach both L1s, which answer SlowAnswer cycles after the probe handshake. The
+    // reads take FillLatency cycles and the snoop is sent 0 to FillLatency - 20 cycles after the
+    // AR, in steps of 8 with a start that differs by 2 between the snoop and acquire kinds, so in
+    // the later rounds the R arrives while the probe of L1 0 is unanswered. The grant must wait
+    // for the answer, and the agents fail any beat of it that comes earlier.
+    localparam int unsigned SlowAnswer = 40;
+    localparam int unsigned FillLatency = 60;
+
+    task t_grant_probe_fill();
+      logic [3:0] kinds[4] = '{AcSnoopMakeInvalid, AcSnoopReadUnique, AcSnoopCleanInvalid,
+                               AcSnoopReadShared};
+      int rounds;
+      int hits;
+      int kind_hits[4];
+      int overtaken;
+      u_ic.set_mode_fast();
+      quiet_agents(FastAnswer);
+      rounds = 0;
+      hits = 0;
+      overtaken = 0;
+      foreach (kinds[s]) begin
+        kind_hits[s] = 0;
+        for (int k = 0; k < 2; k++) begin
+          for (int offset = (2 * (2 * s + k)) % 8; offset <= int'(FillLatency) - 20; offset += 8) begin
+            dz_acq_op_e op;
+            addr_t line;
+            l2tb_job j;
+            int fetched;
+            longint ar_cycle;
+            longint ac_cycle;
+            longint probed[2];
+            longint answered;
+            int n;
+            op = (k == 0) ? DZ_ACQ_GET_SHARED : DZ_ACQ_GET_UNIQUE;
+            line = next_line();
+
+            // The line leaves every cache, so L2 0 misses
+            drop_everywhere(line);
+            phantom(line, AcSnoopCleanInvalid);
+            wait_all_idle();
+
+            u_ic.set_mode_fixed(FillLatency);
+            for (int a = 0; a < 2; a++) begin
+              agent_prb_delay_min[a] = SlowAnswer;
+              agent_prb_delay_max[a] = SlowAnswer;
+              agent_prb_to_last[a]   = 1'b1;
+            end
+            fetched = fetches(0, line);
+            j = get(0, op, line);
+            n = 0;
+            while (fetches(0, line) == fetched && !j.done && n < 200) begin
+              @(posedge clk);
+              n++;
+            end
+            if (fetches(0, line) == fetched) begin
+              fail($sformatf("grant probe fill: %s of line %h issued no read", op.name(), line));
+              wait_job(j);
+              continue;
+            end
+            ar_cycle = longint'(cycle);
+            cycles(offset);
+            ac_cycle = longint'(cycle);
+            u_ic.raw_snoop(0, line[Cfg.pa_bits-1:0], kinds[s]);
+            wait_job(j);
+            wait_all_idle();
+            rounds++;
+            answered = answered_at(0, line);
+            for (int a = 0; a < 2; a++) begin
+              probed[a] = (probe_taken[a].exists(line) && probe_taken[a][line] >= ac_cycle) ?
+                          probe_taken[a][line] : -1;
+            end
+
+            // The R must come after the CR of the snoop, as the interconnect promises; a round
+            // where it did not is no valid case
+            if (obs_fill_snoop_open[0].exists(line) && obs_fill_snoop_open[0][line]) begin
+              fail($sformatf("grant probe fill: the R of line %h came before the CR of snoop %b sent %0d cycles after the AR",
+                             line, kinds[s], offset));
+            end else if (probed[0] >= 0 && probed[1] >= 0 && obs_fill_probe_open[0].exists(line) &&
+                         obs_fill_probe_open[0][line] && obs_fill_cycle[0][line] > ac_cycle) begin
+              hits++;
+              kind_hits[s]++;
+              $display("snoop %b, %s of line %h: AR %0d, snoop queued %0d, probe handshakes of L1 0 and 1 at %0d and %0d, R at %0d, answer of L1 0 at %0d, grant at %0d",
+                       kinds[s], op.name(), line, ar_cycle, ac_cycle, probed[0], probed[1],
+                       obs_fill_cycle[0][line], answered, j.gnt_cycle);
+              if (j.gnt_cycle <= answered) overtaken++;
+            end
+
+            u_ic.set_mode_fast();
+            for (int a = 0; a < 2; a++) begin
+              agent_prb_delay_min[a] = FastAnswer;
+              agent_prb_delay_max[a] = FastAnswer;
+              agent_prb_to_last[a]   = 1'b0;
+            end
+            drop_everywhere(line);
+          end
+        end
+      end
+      $display("grant probe fill: %0d rounds, %0d fills arrived while the early probe of L1 0 was unanswered (MakeInvalid %0d, ReadUnique %0d, CleanInvalid %0d, ReadShared %0d), %0d grants overtook the answer",
+               rounds, hits, kind_hits[0], kind_hits[1], kind_hits[2], kind_hits[3], overtaken);
+      if (overtaken != 0) fail($sformatf("grant probe fill: %0d grants overtook the probe answer", overtaken));
+      foreach (kinds[s]) begin
+        if (kind_hits[s] == 0) begin
+          fail($sformatf("grant probe fill: no fill of a line arrived while the probe of snoop %b was unanswered",
+                         kinds[s]));
+        end
+      end
+      final_check();
+    endtask

@@ -480,6 +480,8 @@
         "ecc_dirty_held": t_ecc_dirty_held(1'b0);
         "ecc_dirty_get": t_ecc_dirty_held(1'b1);
         "poison_merge_shared": t_poison_merge_shared();
+        "zero_poison": t_zero_poison();
+        "grant_probe_fill": t_grant_probe_fill();
         default: begin
           fail($sformatf("unknown test %s", name));
         end

@@ -199,6 +199,7 @@ module dz_l2tb_top #(
         if (req_s.ar_valid && rsp_s.ar_ready) begin
           obs_ar(k, int'(req_s.ar.id), addr_t'(req_s.ar.addr), req_s.ar.snoop, req_s.ar.domain);
         end
+        if (rsp_s.r_valid && req_s.r_ready) obs_r_beat(k, int'(rsp_s.r.id));
         if (rsp_s.r_valid && req_s.r_ready && rsp_s.r.last) begin
           obs_r_last(k, int'(rsp_s.r.id), rsp_s.r.resp);
         end

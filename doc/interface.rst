@@ -392,7 +392,7 @@ The cache is an ACE master. It issues the transactions below and answers every s
      - a store, AMO or LR to a line held Shared, or a store merged into a ReadShared that returned Shared
    * - MakeUnique
      - AR
-     - a store-merge entry covering the whole line, or CBO_ZERO, on a line not held Unique (a whole-line entry for a line held poisoned uses CleanUnique). Whether stores merge into a whole-line entry depends on their timing and on the buffer's room, and is free
+     - a store-merge entry covering the whole line, or CBO_ZERO, on a line not held Unique (a whole-line entry for a line held poisoned uses CleanUnique), or, in the L2, a Zero whose CleanUnique lost its Shared copy. Whether stores merge into a whole-line entry depends on their timing and on the buffer's room, and is free
    * - CleanShared, CleanInvalid
      - AR
      - CBO_CLEAN and CBO_FLUSH on a line not held UniqueDirty
@@ -740,6 +740,8 @@ CR and CD are made as soon as every listed L1 has answered and the snoop has pas
 - acquires of the line from either L1 wait,
 - a later snoop of the line waits as below.
 
+A snoop that misses while a read of its line is outstanding holds that read's install in the same way, until every L1 has answered its early probes.
+
 A snoop that meets another probe job of its line (a victim's, an acquire's, or another snoop's, merge included) waits until that job has ended and is then sent through the main pipe once more. It is woken by the end of the job, also when the job ended before the snoop met it. A snoop that needs probes while the probe table has no room waits until it has room. Neither waits by retrying. A snoop that holds an early job never meets another job of its line, so two snoops never wait for each other.
 
 Snoops of one line are decided in the order of their AC handshakes: a snoop with an earlier snoop of its line not yet answered is sent through the main pipe again without a decision. An acquire or CBO of a line whose snoop waited for a job and has not been decided since does not decide either and is sent again. Snoops go to the main pipe ahead of acquires, so that snoop is decided before a new acquire of its line can open the next job. A stream of snoops of one line can still hold an acquire of that line back without a bound.
@@ -797,7 +799,7 @@ Clean, Flush and Inval probe the L1 copies first and then act on the L2 line as 
      - invalidated (Evict when ``CTRL.EVICT_EN`` is set)
      - CleanInvalid, unless the L2 held the line UniqueDirty
 
-A line the L2 does not hold is not probed and gets the broadcast alone. A line held UniqueClean gets the broadcast too, for the reason given under Cache-block operations, so memory holds the data when the CBO is acknowledged. The acknowledge (``DZ_GNT_ACK``, not acknowledged with ``gnt_ack``) is sent when the B of the write and the R of the broadcast have arrived, with ``DZ_ERR_BUS`` when either had an error. A Clean, Flush or Inval of a poisoned line writes nothing: it is acknowledged at once with ``DZ_ERR_ECC`` and the line stays poisoned. A Zero of a poisoned line is acknowledged Unique without an error and makes the line good, as Errors and ECC gives.
+A line the L2 does not hold is not probed and gets the broadcast alone. A line held UniqueClean gets the broadcast too, for the reason given under Cache-block operations, so memory holds the data when the CBO is acknowledged. The acknowledge (``DZ_GNT_ACK``, not acknowledged with ``gnt_ack``) is sent when the B of the write and the R of the broadcast have arrived, with ``DZ_ERR_BUS`` when either had an error. A Clean, Flush or Inval of a poisoned line writes nothing: it is acknowledged at once with ``DZ_ERR_ECC`` and the line stays poisoned. A Zero of a poisoned line is acknowledged Unique without an error and makes the line good, as Errors and ECC gives: the L2 then holds it UniqueDirty with zeros. A line poisoned while Shared is first made Unique with CleanUnique, whose install writes the zero line.
 
 - The L2 performs one CBO at a time. Another CBO waits until the acknowledge of the first has been sent.
 - A CBO that arrives while a whole-cache flush runs waits until the flush has ended, and acts on the line as the flush left it.

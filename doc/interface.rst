@@ -386,7 +386,7 @@ The cache is an ACE master. It issues the transactions below and answers every s
      - a load or prefetch miss
    * - ReadUnique
      - AR
-     - a store, AMO or LR miss, or a CleanUnique whose Shared copy was lost
+     - a store, AMO or LR miss, or a CleanUnique whose Shared copy was lost (other than that of an L2 Zero, see MakeUnique)
    * - CleanUnique
      - AR
      - a store, AMO or LR to a line held Shared, or a store merged into a ReadShared that returned Shared

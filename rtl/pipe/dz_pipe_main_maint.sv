@@ -121,7 +121,9 @@ module dz_pipe_main_maint #(
     miss_o = 1'b0;
     case (s2_op_i.op)
       DZ_MP_CBO: begin
-        dec.bcast = !s2_unique_i;
+        // A line held UniqueClean gets the broadcast too, because a CleanShared snoop may just
+        // have taken its dirty data, which reaches memory only with that snoop's transaction
+        dec.bcast = !s2_unique_i || !dz_state_dirty(s2_hit_state_i);
         if (s2_op_i.cbo == DZ_ST_CBO_ZERO) begin
           // An older load of the line that waits for replay must not see the zeros
           if (s2_rq_hit_i) begin

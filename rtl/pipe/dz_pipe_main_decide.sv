@@ -184,6 +184,7 @@ module dz_pipe_main_decide #(
   logic [TreeBits-1:0] s2_plru_next;
   logic [Ways-1:0] s2_cmo_way;
   logic [Ways-1:0] s2_fresh_way;
+  logic [Ways-1:0] s2_keep_way;
   logic s2_poisoned_set;
   logic [WayBits-1:0] s2_ue_way;
   logic s2_ue_any;
@@ -292,6 +293,7 @@ module dz_pipe_main_decide #(
       .s2_plru_next_o     (s2_plru_next),
       .s2_cmo_way_o       (s2_cmo_way),
       .s2_fresh_way_o     (s2_fresh_way),
+      .s2_keep_way_o      (s2_keep_way),
       .s2_poisoned_set_o  (s2_poisoned_set),
       .s2_ue_way_o        (s2_ue_way),
       .s2_ue_any_o        (s2_ue_any),
@@ -549,6 +551,7 @@ module dz_pipe_main_decide #(
       .s2_ev_hit_i      (s2_ev_hit_q),
       .s2_ev_idx_i      (s2_ev_idx_q),
       .s2_ev_free_i     (s2_ev_free),
+      .s2_write_way_i   (s2_keep_way),
       .resv_valid_i     (resv_valid_i),
       .resv_line_i      (resv_line_i),
       .dec_o            (s2_maint_dec),

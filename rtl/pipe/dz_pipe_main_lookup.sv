@@ -125,6 +125,7 @@ module dz_pipe_main_lookup #(
     output logic [TreeBits-1:0] s2_plru_next_o,
     output logic [Ways-1:0] s2_cmo_way_o,
     output logic [Ways-1:0] s2_fresh_way_o,
+    output logic [Ways-1:0] s2_keep_way_o,
     output logic s2_poisoned_set_o,
     output logic [WayBits-1:0] s2_ue_way_o,
     output logic s2_ue_any_o,
@@ -514,6 +515,7 @@ module dz_pipe_main_lookup #(
   assign s2_plru_next_o    = s2_plru_next;
   assign s2_cmo_way_o      = s2_cmo_way;
   assign s2_fresh_way_o    = s2_fresh_way;
+  assign s2_keep_way_o     = s2_keep_way;
   assign s2_poisoned_set_o = s2_poisoned_set;
   assign s2_ue_way_o       = s2_ue_way;
   assign s2_ue_any_o       = s2_ue_any;

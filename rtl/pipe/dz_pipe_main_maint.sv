@@ -47,6 +47,7 @@ module dz_pipe_main_maint #(
     input logic s2_ev_hit_i,
     input logic [EvictBits-1:0] s2_ev_idx_i,
     input logic s2_ev_free_i,
+    input logic [Ways-1:0] s2_write_way_i,  // the way's line has a WriteClean without B
     input logic resv_valid_i,
     input logic [LineAddr-1:0] resv_line_i,
     // Decision
@@ -211,7 +212,8 @@ module dz_pipe_main_maint #(
           dec.err_valid = 1'b1;
           dec.err_class = DZ_EC_POISON;
         end else if (dz_state_dirty(s2_states_i[s2_op_i.way])) begin
-          if (!s2_ev_free_i) begin
+          // One write a line: a line whose WriteClean has no B yet is visited again
+          if (!s2_ev_free_i || s2_write_way_i[s2_op_i.way]) begin
             dec.rsp_kind = DZ_SR_RETRY;
           end else begin
             dec.ue_cancel  = 1'b1;

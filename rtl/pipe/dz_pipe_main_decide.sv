@@ -185,6 +185,7 @@ module dz_pipe_main_decide #(
   logic [Ways-1:0] s2_cmo_way;
   logic [Ways-1:0] s2_fresh_way;
   logic [Ways-1:0] s2_keep_way;
+  logic [Ways-1:0] s2_clean_way;
   logic s2_poisoned_set;
   logic [WayBits-1:0] s2_ue_way;
   logic s2_ue_any;
@@ -243,6 +244,10 @@ module dz_pipe_main_decide #(
       .ev_line_i          (ev_line_i),
       .cmo_busy_i         (cmo_busy_i),
       .cmo_line_i         (cmo_line_i),
+      .clean_pend_i       (clean_pend_i),
+      .clean_line_i       (clean_line_i),
+      .ev_clean_valid_i   (ev_clean_valid_i),
+      .ev_clean_line_i    (ev_clean_line_i),
       .mshr_lk_line_o     (mshr_lk_line_o),
       .mshr_lk_hit_i      (mshr_lk_hit_i),
       .mshr_lk_idx_i      (mshr_lk_idx_i),
@@ -294,6 +299,7 @@ module dz_pipe_main_decide #(
       .s2_cmo_way_o       (s2_cmo_way),
       .s2_fresh_way_o     (s2_fresh_way),
       .s2_keep_way_o      (s2_keep_way),
+      .s2_clean_way_o     (s2_clean_way),
       .s2_poisoned_set_o  (s2_poisoned_set),
       .s2_ue_way_o        (s2_ue_way),
       .s2_ue_any_o        (s2_ue_any),
@@ -386,10 +392,10 @@ module dz_pipe_main_decide #(
       dec.err_valid = 1'b1;
       dec.err_class = DZ_EC_POISON;
     end else if (!s2_victim_any || ((s2_victim_state != DZ_STATE_I) && !s2_ev_free)) begin
-      // The end of a CMO or of a fresh fill's hold wakes no waiter for a way, so a set held by
-      // one retries at once
+      // The end of a CMO, of a fresh fill's hold or of a line's turn to clean wakes no waiter
+      // for a way, so a set held by one retries at once
       dec.rsp_kind = DZ_SR_RETRY;
-      dec.wait_way = s2_victim_any || !(|(s2_cmo_way | s2_fresh_way));
+      dec.wait_way = s2_victim_any || !(|(s2_cmo_way | s2_fresh_way | s2_clean_way));
     end else if ((s2_victim_state != DZ_STATE_I) &&
                  (((s2_op_i.op == DZ_MP_DRAIN) && !s2_drain_victim) ||
                   ((s2_op_i.op == DZ_MP_LOAD) && s2_load_skip) ||
@@ -551,7 +557,7 @@ module dz_pipe_main_decide #(
       .s2_ev_hit_i      (s2_ev_hit_q),
       .s2_ev_idx_i      (s2_ev_idx_q),
       .s2_ev_free_i     (s2_ev_free),
-      .s2_write_way_i   (s2_keep_way),
+      .s2_write_way_i   (s2_keep_way | s2_clean_way),
       .resv_valid_i     (resv_valid_i),
       .resv_line_i      (resv_line_i),
       .dec_o            (s2_maint_dec),

@@ -69,6 +69,11 @@ module dz_pipe_main_lookup #(
     input logic [EvictEntries-1:0][LineAddr-1:0] ev_line_i,
     input logic cmo_busy_i,
     input logic [LineAddr-1:0] cmo_line_i,
+    // Lines whose WriteClean has its B and whose clean state is not yet written
+    input logic [EvictEntries-1:0] clean_pend_i,
+    input logic [EvictEntries-1:0][LineAddr-1:0] clean_line_i,
+    input logic ev_clean_valid_i,
+    input logic [LineAddr-1:0] ev_clean_line_i,
     // MSHR file
     output logic [LineAddr-1:0] mshr_lk_line_o,
     input logic mshr_lk_hit_i,
@@ -126,6 +131,7 @@ module dz_pipe_main_lookup #(
     output logic [Ways-1:0] s2_cmo_way_o,
     output logic [Ways-1:0] s2_fresh_way_o,
     output logic [Ways-1:0] s2_keep_way_o,
+    output logic [Ways-1:0] s2_clean_way_o,
     output logic s2_poisoned_set_o,
     output logic [WayBits-1:0] s2_ue_way_o,
     output logic s2_ue_any_o,
@@ -330,9 +336,12 @@ module dz_pipe_main_lookup #(
   logic      [ WayBits-1:0] s2_touch_way;
 
   // A line with a CMO broadcast open is no victim, so its eviction never overlaps the broadcast.
-  // Nor is a line under a WriteClean, which keeps its copy in the array until the B.
+  // Nor is a line under a WriteClean, which keeps its copy in the array until the B, and then
+  // stays dirty there until the clean state is written. A victim read in that gap would send
+  // data that memory already holds as a WriteBack.
   logic      [    Ways-1:0] s2_cmo_way;
   logic      [    Ways-1:0] s2_keep_way;
+  logic      [    Ways-1:0] s2_clean_way;
   logic      [    Ways-1:0] s2_fresh_way;
 
   // RECENT INSTALLS
@@ -397,14 +406,22 @@ module dz_pipe_main_lookup #(
     for (genvar entry = 0; entry < EvictEntries; entry++) begin : gen_keep
       assign keep_match[entry] = ev_keep_i[entry] && ({s2_tags[way], s2_set} == ev_line_i[entry]);
     end
+    logic [EvictEntries-1:0] clean_match;
+    for (genvar entry = 0; entry < EvictEntries; entry++) begin : gen_clean
+      assign clean_match[entry] = clean_pend_i[entry] &&
+                                  ({s2_tags[way], s2_set} == clean_line_i[entry]);
+    end
     assign s2_keep_way[way] = (s2_states[way] != DZ_STATE_I) && (|keep_match);
+    assign s2_clean_way[way] = (s2_states[way] != DZ_STATE_I) &&
+                               ((|clean_match) || (ev_clean_valid_i &&
+                                                   ({s2_tags[way], s2_set} == ev_clean_line_i)));
     assign s2_cmo_way[way] = cmo_busy_i && (s2_states[way] != DZ_STATE_I) &&
                              ({s2_tags[way], s2_set} == cmo_line_i);
     assign s2_avail[way] = !s2_rsv_q[way] && !dz_state_poisoned(s2_states[way]) &&
                            (s2_states[way] != DZ_STATE_PT) && !s2_ue[way] &&
                            !(lock_valid_i && (s2_states[way] != DZ_STATE_I) &&
                              ({s2_tags[way], s2_set} == lock_line_i)) && !s2_cmo_way[way] &&
-                           !s2_keep_way[way] && !s2_fresh_way[way];
+                           !s2_keep_way[way] && !s2_clean_way[way] && !s2_fresh_way[way];
     assign s2_invalid[way] = s2_avail[way] && (s2_states[way] == DZ_STATE_I);
   end
 
@@ -516,6 +533,7 @@ module dz_pipe_main_lookup #(
   assign s2_cmo_way_o      = s2_cmo_way;
   assign s2_fresh_way_o    = s2_fresh_way;
   assign s2_keep_way_o     = s2_keep_way;
+  assign s2_clean_way_o    = s2_clean_way;
   assign s2_poisoned_set_o = s2_poisoned_set;
   assign s2_ue_way_o       = s2_ue_way;
   assign s2_ue_any_o       = s2_ue_any;

@@ -47,7 +47,7 @@ module dz_pipe_main_maint #(
     input logic s2_ev_hit_i,
     input logic [EvictBits-1:0] s2_ev_idx_i,
     input logic s2_ev_free_i,
-    input logic [Ways-1:0] s2_write_way_i,  // the way's line has a WriteClean without B
+    input logic [Ways-1:0] s2_write_way_i,  // the way's line is under a WriteClean not yet clean
     input logic resv_valid_i,
     input logic [LineAddr-1:0] resv_line_i,
     // Decision
@@ -132,6 +132,8 @@ module dz_pipe_main_maint #(
           end else if (s2_hit_i && s2_ev_hit_i) begin
             dec.rsp_kind = DZ_SR_EVICT;
             dec.rsp_wait = WaitBits'(s2_ev_idx_i);
+          end else if (s2_hit_i && s2_write_way_i[s2_hit_way_i]) begin
+            dec.rsp_kind = DZ_SR_RETRY;
           end else if (s2_unique_i) begin
             dec.zero       = 1'b1;
             dec.data_wr    = 1'b1;
@@ -149,6 +151,9 @@ module dz_pipe_main_maint #(
         end else if (s2_mshr_hit_i) begin
           dec.rsp_kind = DZ_SR_MSHR;
           dec.rsp_wait = WaitBits'(s2_mshr_idx_i);
+        end else if (s2_hit_i && s2_write_way_i[s2_hit_way_i]) begin
+          // The line's WriteClean has its B, and its clean state is written in a few cycles
+          dec.rsp_kind = DZ_SR_RETRY;
         end else if (s2_hit_i && dz_state_poisoned(s2_hit_state_i)) begin
           // A poisoned line is never written back as good data; it stays and reports
           dec.rsp_kind  = DZ_SR_ERROR;
@@ -212,7 +217,8 @@ module dz_pipe_main_maint #(
           dec.err_valid = 1'b1;
           dec.err_class = DZ_EC_POISON;
         end else if (dz_state_dirty(s2_states_i[s2_op_i.way])) begin
-          // One write a line: a line whose WriteClean has no B yet is visited again
+          // One write a line: a line whose WriteClean has no B yet, or whose clean state is not
+          // yet written, is visited again
           if (!s2_ev_free_i || s2_write_way_i[s2_op_i.way]) begin
             dec.rsp_kind = DZ_SR_RETRY;
           end else begin

@@ -1,4 +1,4 @@
-// Behavioral ACE interconnect and memory for 1 to 4 caches, set up by plusargs (+ace_mode=random|fast|fixed, +ace_seed) or by its tasks and reached by hierarchical calls for backdoor memory, errors, snoops and statistics.
+// Behavioral ACE interconnect and memory for 1 to 4 caches, set up by plusargs (+ace_mode=random|fast|fixed, +ace_seed, +ace_b_lat, +ace_cd_hold, +ace_wb_snoop, +ace_wb_snoop_gap) or by its tasks and reached by hierarchical calls for backdoor memory, errors, snoops and statistics.
 module dz_tb_ace_ic #(
   parameter dz_pkg::dz_cfg_t Cfg        = dz_pkg::DzL1Default,
   parameter int unsigned     NumMasters = 2,
@@ -94,6 +94,7 @@ module dz_tb_ace_ic #(
     logic [3:0]  phantom_snoop;
     line_t       phantom_write;
     bit          phantom_has_write;
+    int unsigned snoop_delay;  // extra cycles before its snoops are offered
   endclass
 
   class write_txn;
@@ -186,6 +187,12 @@ module dz_tb_ace_ic #(
   bit          w_hold;            // WREADY low on every port
   bit          aw_hold[NumMasters];  // AWREADY low on that port
   bit          cr_hold[NumMasters];  // CRREADY low on that port
+  bit          cd_hold[NumMasters];  // CDREADY low on that port
+  int unsigned cd_hold_cycles;       // CDREADY low this long after each CR with DataTransfer
+  longint      cd_hold_until[NumMasters];
+  int          b_lat_fixed;          // B this many cycles after the last W beat, when positive
+  int unsigned wb_snoop_pct;         // WriteBacks followed by a ReadShared snoop of their line
+  int unsigned wb_snoop_gap;         // cycles from the WriteBack's AW handshake to that AC
   addr_t       dev_base;
   addr_t       dev_size;
   bit          mem_zero_default;
@@ -282,6 +289,7 @@ module dz_tb_ace_ic #(
     ready_pct       = 70;
     gap_pct         = 25;
     snoop_delay_max = 6;
+    apply_b_latency();
   endtask
 
   // Short fixed latencies, no backpressure
@@ -296,6 +304,7 @@ module dz_tb_ace_ic #(
     ready_pct       = 100;
     gap_pct         = 0;
     snoop_delay_max = 0;
+    apply_b_latency();
   endtask
 
   // Fixed read latency from the AR handshake to the first R handshake, no backpressure
@@ -310,7 +319,21 @@ module dz_tb_ace_ic #(
     ready_pct       = 100;
     gap_pct         = 0;
     snoop_delay_max = 0;
+    apply_b_latency();
   endtask
+
+  // A latency set by plusarg or by a test outlives later mode changes
+  task automatic set_b_latency(int latency);
+    b_lat_fixed = latency;
+    apply_b_latency();
+  endtask
+
+  function automatic void apply_b_latency();
+    if (b_lat_fixed > 0) begin
+      b_lat_min = b_lat_fixed;
+      b_lat_max = b_lat_fixed;
+    end
+  endfunction
 
   task automatic set_device_region(addr_t base, addr_t size);
     dev_base = base;
@@ -363,6 +386,14 @@ module dz_tb_ace_ic #(
   initial begin
     string mode_arg;
     longint unsigned seed;
+    b_lat_fixed    = 0;
+    cd_hold_cycles = 0;
+    wb_snoop_pct   = 0;
+    wb_snoop_gap   = 1;
+    void'($value$plusargs("ace_b_lat=%d", b_lat_fixed));
+    void'($value$plusargs("ace_cd_hold=%d", cd_hold_cycles));
+    void'($value$plusargs("ace_wb_snoop=%d", wb_snoop_pct));
+    void'($value$plusargs("ace_wb_snoop_gap=%d", wb_snoop_gap));
     set_seed(1);
     set_mode_random();
     r_err_permille   = 0;
@@ -377,6 +408,8 @@ module dz_tb_ace_ic #(
     w_hold           = 1'b0;
     aw_hold          = '{default: 1'b0};
     cr_hold          = '{default: 1'b0};
+    cd_hold          = '{default: 1'b0};
+    cd_hold_until    = '{default: 0};
     if ($value$plusargs("ace_seed=%d", seed)) set_seed(seed);
     if ($value$plusargs("ace_mode=%s", mode_arg)) begin
       if (mode_arg == "fast") set_mode_fast();
@@ -835,7 +868,8 @@ module dz_tb_ace_ic #(
         snp.master     = m;
         snp.addr       = txn.line;
         snp.snoop      = (txn.master == Phantom) ? txn.phantom_snoop : snoop_for(txn.kind);
-        snp.send_cycle = cycle + longint'(rand_range(0, snoop_delay_max));
+        snp.send_cycle = cycle + longint'(rand_range(0, snoop_delay_max)) +
+                         longint'(txn.snoop_delay);
         ac_q[m].push_back(snp);
         txn.snoops_open++;
       end
@@ -1099,6 +1133,26 @@ module dz_tb_ace_ic #(
     end
     wr_list[master].push_back(txn);
     if (!txn.needs_data) complete_write(txn);
+    if (txn.kind == K_WRITE_BACK && wb_snoop_pct != 0 && chance_pct(wb_snoop_pct)) begin
+      wb_snoop(line_of(txn.addr));
+    end
+  endfunction
+
+  // ReadShared round on the line of a WriteBack just taken, its AC offered wb_snoop_gap cycles
+  // after the AW handshake. It is started in this cycle's start_coherent when the line is free.
+  function automatic void wb_snoop(addr_t line);
+    read_txn snoop_round;
+    snoop_round               = new();
+    snoop_round.master        = Phantom;
+    snoop_round.addr          = line;
+    snoop_round.line          = line;
+    snoop_round.kind          = K_READ_UNIQUE;
+    snoop_round.phantom_snoop = dz_pkg::AcSnoopReadShared;
+    snoop_round.coherent      = 1'b1;
+    snoop_round.ar_cycle      = cycle;
+    snoop_round.snoop_delay   = (wb_snoop_gap > 0) ? wb_snoop_gap - 1 : 0;
+    phantom_open++;
+    coh_wait.push_back(snoop_round);
   endfunction
 
   // W beats go to the oldest write that still needs data
@@ -1402,6 +1456,7 @@ module dz_tb_ace_ic #(
           if (snp.dvm_sync) dvm_sync_open[m]++;
         end else if (req.cr.resp[dz_pkg::CrDataTransfer]) begin
           cd_wait[m].push_back(snp);
+          if (cd_hold_cycles != 0) cd_hold_until[m] = cycle + longint'(cd_hold_cycles);
         end else begin
           if (req.cr.resp[dz_pkg::CrPassDirty]) begin
             ic_error($sformatf("master %0d: PassDirty without DataTransfer", m));
@@ -1424,7 +1479,7 @@ module dz_tb_ace_ic #(
     rsp_next[m].aw_ready = ready_draw() && !aw_hold[m];
     rsp_next[m].w_ready  = ready_draw() && !w_hold;
     rsp_next[m].cr_ready = ready_draw() && !cr_hold[m];
-    rsp_next[m].cd_ready = ready_draw();
+    rsp_next[m].cd_ready = ready_draw() && !cd_hold[m] && cycle >= cd_hold_until[m];
 
     // A valid channel holds until its handshake
     if (!rsp_q[m].r_valid || req.r_ready) begin

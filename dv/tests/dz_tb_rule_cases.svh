@@ -1858,6 +1858,10 @@
         "rule_flush_snoop_write": t_rule_flush_snoop_write();
         "rule_snoop_known_state": t_rule_snoop_known_state();
         "rule_snoop_ue_dirty":  t_rule_snoop_ue_dirty();
+        "rule_cbo_cd_hold":     t_rule_cbo_cd_hold();
+        "rule_flush_cancel_refetch": t_rule_flush_cancel_refetch();
+        "rule_flush_clean_victim": t_rule_flush_clean_victim();
+        "rule_busy_cr":         t_rule_busy_cr();
         default:               fail($sformatf("unknown test %s", name));
       endcase
     endtask

@@ -473,6 +473,7 @@
     `include "dz_tb_feature.svh"
     `include "dz_tb_model_cases.svh"
     `include "dz_tb_rule_cases.svh"
+    `include "dz_tb_rule_write_cases.svh"
 
   endclass
 

@@ -448,7 +448,7 @@ The retire bound itself (every MSHR freed within 4 cycles of its last R beat) is
 Rules at the ports
 ==================
 
-These directed tests (``dv/tests/dz_tb_rule_cases.svh``) each take one rule of the specification and check its outcome at the core and ACE ports. A watcher records every AR, last R beat, RACK, AC, CR, first AWVALID and B of every cache, and each CR is paired with its AC by order.
+These directed tests (``dv/tests/dz_tb_rule_cases.svh`` and ``dv/tests/dz_tb_rule_write_cases.svh``) each take one rule of the specification and check its outcome at the core and ACE ports. A watcher records every AR, last R beat, RACK, AC, CR, first AWVALID and B of every cache, and each CR is paired with its AC by order.
 
 .. list-table::
    :header-rows: 1
@@ -489,6 +489,14 @@ These directed tests (``dv/tests/dz_tb_rule_cases.svh``) each take one rule of t
      - lines that no core writes, with clean victims announced by Evict, so the monitors know each clean state exactly. Fresh lines held UniqueClean get ReadShared, ReadOnce, ReadNotSharedDirty, ReadClean and MakeInvalid, lines held SharedClean in two caches get CleanInvalid and MakeInvalid, and lines filled poisoned (PassDirty and SLVERR on the fill, held Unique and then Shared) get MakeInvalid. Every CR must be the snoop table's entry, loads afterwards must see the data the snoop left, and the run fails unless it hits the eight cover points of those states
    * - ``top_rule_snoop_ue_dirty``, ``top_b2_rule_snoop_ue_dirty``
      - a line of cache 0 held UniqueDirty or SharedDirty gets a double-bit error in one word, and the interconnect snoops it with CleanShared, ReadOnce, ReadClean or ReadNotSharedDirty. The CR must be the poisoned column's (``11011`` from UniqueDirty, ``01011`` from SharedDirty, Error without PassDirty), the interconnect must see no dirty data taken, the repair must log the error and poison the line (a load answers ``DZ_ERR_ECC``), and memory must keep its earlier contents. A CleanInvalid or ReadUnique must then take the line with PassDirty and Error (WasUnique only when the line is still held Unique), memory must still hold its earlier contents, and a load afterwards answers memory's data without an error. On the RTL before the change both CleanShared rounds at build 0 failed (CR ``11111`` and ``01111``, a clean line that the repair invalidated, and a CleanInvalid that found the line clean), and the read snoops passed
+   * - ``top_rule_cbo_cd_hold``
+     - a line held UniqueDirty gets a CleanShared snoop from the interconnect, which holds CDREADY low, so the CR must be ``11101`` (W S P D) while the dirty data stays in CD and out of memory. A CBO_CLEAN or CBO_FLUSH of the line follows 0 to 3 cycles after the CR (16 rounds, Evict notifications on in the first 8). The CBO must not be answered while CD is held, and when it is answered after the hold, memory must hold the line's data. At least one CBO must have been issued after a PassDirty CR with CD still held. The test prints that count and how many CBOs were answered early. The check follows the rule of Cache-block operations, so it holds whatever the CBO table issues for a line held UniqueClean
+   * - ``top_rule_flush_cancel_refetch``, ``top_b2_rule_flush_cancel_refetch``
+     - every way of set 3 holds a dirty line and a flush with INVALIDATE 0 runs, with every B 20 cycles after the last W beat. A first round times each line's WriteClean from the start of the flush. In the later rounds a ReadUnique snoop of one of the lines is sent from 12 cycles before to 3 cycles after that time, for each way in turn, and a store then fetches the snooped line again. Over each round no line may have two coherent transactions outstanding (an AR to its last R beat, a write from AWVALID to its B), so no line is written again before the B of its first write, and the other lines' data must be in memory when FLUSH_BUSY clears. At least one snoop must have taken its line with PassDirty before the line's own AW while another line of the set had raised AW and had no B. The test prints that count. The eviction buffer's and the ACE master's assertions and the interconnect's checker guard the same rule and stop the run first when they fire
+   * - ``top_rule_flush_clean_victim``, ``top_b2_rule_flush_clean_victim``
+     - a line held SharedDirty is written with WriteClean by a flush with INVALIDATE 0 while stores go on to four other sets (B 16 cycles after the last W beat, Evict notifications on, 32 rounds). In half the rounds ``ways`` + 1 loads miss in the line's set 0 to 30 cycles after the WriteClean's AW. After the B the line must leave with Evict, never with WriteBack. In the other half a ReadUnique or CleanInvalid of the line is sent 0 to 30 cycles after the AW, so its AC comes before, at or after the B, and no CR of the line from the AW on may carry PassDirty. Memory must hold the line's data after the flush. At least one round of each kind must reach the line within a few cycles of the B (an exit within 40 cycles after it, an AC from 4 cycles before to 12 after it). The test prints both counts
+   * - ``top_rule_busy_cr``
+     - one core runs loads, stores, AMOs and LR/SC at full rate over 24 lines of four sets, with misses and dirty victims. W is never stalled and every B comes 19 cycles after the last W beat, so a B that waits a cycle behind another still meets the 20 cycles of the specification. Each WriteBack draws a ReadShared snoop of its line whose AC is offered 1 to 4 cycles after the AW (a quarter of the run each), and each SC or AMO draws a ReadOnce of its line 0 to 3 cycles after its request. Every CR must follow its AC handshake within 32 cycles (Latencies). The test prints the worst CR latency overall, for ReadShared snoops 1 to 4 cycles after their line's WriteBack AW, and for ReadOnce snoops whose AC came between an SC's or an AMO's request and its answer. Each of these cases must occur at least once
    * - ``top_b6_busy_resources``, ``top_b7_busy_resources``
      - ``mshrs`` + 4 load misses with 120-cycle reads must hit ``mshrs_all_busy``. Then dirty victims are made while the interconnect holds WREADY low, until ``eviction_writes_all_busy`` is hit or 4,000 cycles have passed, and the point must be hit. Every B still comes within the 20 cycles after the last W beat that the specification asks of the interconnect. The data is then checked by the final image
 

@@ -531,7 +531,7 @@ Where snoops meet local requests
    * - an eviction entry that has raised AWVALID and has no B yet
      - the snoop waits for the B and is answered from the state that results (normally Invalid). Later snoops to other lines go on, and only their CR order waits
    * - a line written back by a WriteClean that has raised AWVALID
-     - the snoop waits for the B and then acts on the line, which is clean by then
+     - the snoop waits for the B and then acts on the line, which is clean by then. The line counts as clean from the B on: a victim of it leaves with Evict (or silently), and a CBO, a flush step or a snoop after the B never takes it as dirty
    * - an AMO read-modify-write in progress
      - the snoop waits until the AMO's write has passed the main pipe. When no other request competes for the main pipe, its CR is valid at most 17 cycles after its AC handshake
    * - a live LR reservation inside its window

@@ -831,10 +831,9 @@ module dz_pipe_main_decide #(
 
   // OLDER LOADS OF THE LINE
   // A load entering the replay queue in the stage-1 cycle may be older than stores that merged
-  // into the drained entry since. Only a whole-line drain overwrites the line without reading it,
-  // so a partial drain does not wait for it and can still fetch the line Unique at once.
-  assign s2_rq_wait = s2_rq_hit_q ||
-                      (s2_rq_new_q && ((s2_op_i.op != DZ_MP_DRAIN) || (&smb_rd_mask_i)));
+  // into the drained entry since. The replayed load reads the way again, so any drain that
+  // writes the line waits for it, partial or whole.
+  assign s2_rq_wait = s2_rq_hit_q || s2_rq_new_q;
 
   // STAGE-2 DATA READ
   // Stage 2 reads every way of the banks it claims, and stage 3 picks the way. The claim comes
@@ -876,13 +875,13 @@ module dz_pipe_main_decide #(
         s2_claim = {Banks{s2_victim_read && s2_pf_mshr_ok}};
       end
       DZ_MP_DRAIN: begin
-        if (!s2_ev_hit_q && !s2_locked && !s2_rq_hit_q) begin
+        if (!s2_ev_hit_q && !s2_locked && !s2_rq_wait) begin
           s2_claim = (s2_store_banks & ~s2_whole_banks) |
                      {Banks{s2_victim_read && s2_drain_victim}};
         end
       end
       DZ_MP_AMO_RD: begin
-        if (!s2_ev_hit_q && !s2_rq_hit_q) begin
+        if (!s2_ev_hit_q && !s2_rq_wait) begin
           s2_claim = (Banks'(1) << s2_op_i.bank) | {Banks{s2_victim_read}};
         end
       end

@@ -842,8 +842,8 @@ module dz_l1_cache #(
   );
 
   // A load that leaves load stage 2 for the queue in this cycle. A store taken one cycle after it
-  // can merge into an entry whose drain is in main stage 1 now and make it a whole line, and
-  // without this the drain would write that younger store ahead of the load.
+  // can merge into an entry whose drain is in main stage 1 now, and without this the drain would
+  // write that younger store into the way ahead of the load's replay.
   assign rq_lk_new = rq_alloc_valid && !rq_alloc_zero &&
                      (rq_alloc_addr[PaBits-1:dz_offset_bits(Cfg)] == rq_lk_line);
 

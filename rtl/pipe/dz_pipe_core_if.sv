@@ -124,6 +124,7 @@ module dz_pipe_core_if #(
   logic ld_to_lr;
   logic ld_to_byp;
   logic ld_to_held;
+  logic ld_byp_held;
   logic st_writes_at;
   logic st_orders_byp;
   logic st_release_sc;
@@ -136,14 +137,17 @@ module dz_pipe_core_if #(
 
   // A load taken with an AMO or SC is younger and must see its write, so it waits for the
   // atomic in the held slot. An NC or device load taken with a release SC there waits too, so
-  // it enters the bypass queue behind the SC.
+  // it enters the bypass queue behind the SC. An NC or device LR ends the reservation as it
+  // enters the bypass queue, so it waits behind an AMO or SC as well, and an older SC still
+  // finds the reservation live.
   assign st_writes_at  = core_req_i.st_valid && st_ready && st_cacheable &&
                          ((st_req.op == DZ_ST_SC) || dz_st_op_amo(st_req.op));
   assign st_orders_byp = core_req_i.st_valid && st_ready && !st_cacheable && st_release_sc;
-  assign ld_to_byp     = ld_fire && !ld_cacheable && !st_orders_byp;
+  assign ld_byp_held   = st_orders_byp || ((ld_req.op == DZ_LD_LR) && st_writes_at);
+  assign ld_to_byp     = ld_fire && !ld_cacheable && !ld_byp_held;
   assign ld_to_lr      = ld_fire && ld_cacheable && (ld_req.op == DZ_LD_LR);
   assign ld_to_held    = ld_fire && ((ld_cacheable && (ld_req.op == DZ_LD_LOAD) && st_writes_at) ||
-                                     (!ld_cacheable && st_orders_byp));
+                                     (!ld_cacheable && ld_byp_held));
   assign ld_to_pipe    = ld_fire && ld_cacheable && (ld_req.op == DZ_LD_LOAD) && !st_writes_at;
 
   // The held load takes the load pipe slot that new loads leave free while it waits

@@ -672,9 +672,11 @@ module dz_pipe_main_decide #(
           s2_dec.rsp_kind = DZ_SR_DONE;
         end else begin
           // A load miss to a line with a buffered store fetches it Unique at once. A load that
-          // meets a poisoned set is answered and logged by the load pipe.
+          // meets a poisoned set is answered and logged by the load pipe. A load that waits for
+          // an MSHR replays through the load pipe, because the install has written its line by
+          // the time the MSHR is freed, and the main pipe stays free for the next miss.
           s2_dec = miss_path(s2_dec, s2_smb_hit_q, 1'b0);
-          s2_dec.rsp_main  = 1'b1;
+          s2_dec.rsp_main  = (s2_dec.rsp_kind != DZ_SR_MSHR);
           s2_dec.err_valid = 1'b0;
         end
       end

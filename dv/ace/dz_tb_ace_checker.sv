@@ -88,12 +88,20 @@ module dz_tb_ace_checker #(
     track_e      snapshot;
     bit          written_back;
     bit          evicted;
+    longint      ac_cycle;
   endclass
 
   // Set to 0 by a test that lengthens B or RACK beyond its bound on purpose
   bit          b_bound_check = 1'b1;
   bit          rack_bound_check = Cfg.variant == dz_pkg::DZ_VARIANT_L1;
   int unsigned b_bound = 20;
+  // A WriteBack, WriteClean or Evict raises AWVALID only after the CR handshakes of the snoops
+  // of its line whose AC came before, except for snoops held once snoops of the line have kept
+  // the write back for SnoopHoldCycles. The port does not show when the write was ready, so
+  // the hold is counted from the first AC of a run of snoops of the line, which is generous.
+  bit          snoop_write_check = 1'b1;
+  localparam int unsigned SnoopHoldCycles = 16;
+  localparam int unsigned SnoopRunGap     = 32;   // quiet cycles that end a run of snoops
   int unsigned error_count = 0;
   longint      cycle = 0;
 
@@ -109,6 +117,9 @@ module dz_tb_ace_checker #(
   longint      dt_responses[NumMasters];
   longint      b_stalls[NumMasters] = '{default: 0};
   bit          line_open[NumMasters][addr_t];
+  bit          aw_waiting[NumMasters];            // AWVALID high without a handshake
+  longint      snoop_run_start[NumMasters][addr_t];
+  longint      snoop_seen[NumMasters][addr_t];    // last AC or CR of the line
   track_e      track[NumMasters][addr_t];
 
   function automatic void fail(int unsigned master, string text);
@@ -464,6 +475,9 @@ module dz_tb_ace_checker #(
         snoops[m].delete();
         line_open[m].delete();
         track[m].delete();
+        snoop_run_start[m].delete();
+        snoop_seen[m].delete();
+        aw_waiting[m]   = 1'b0;
         w_count[m]      = 0;
         cd_count[m]     = 0;
         cd_bursts[m]    = 0;
@@ -538,6 +552,22 @@ module dz_tb_ace_checker #(
             end
           end
         end
+
+        // AWVALID OF A WRITE AGAINST SNOOPS OF ITS LINE WAITING FOR CR
+        if (snoop_write_check && req.aw_valid && !aw_waiting[m] &&
+            write_kind(req.aw.snoop, req.aw.domain) != C_NONE) begin
+          addr_t line;
+          line = line_of(req.aw.addr);
+          foreach (snoops[m][i]) begin
+            if (snoops[m][i].line == line && snoops[m][i].snoop[3:1] != 3'b111 &&
+                snoops[m][i].ac_cycle < cycle &&
+                snoops[m][i].ac_cycle - snoop_run_start[m][line] + 2 < SnoopHoldCycles) begin
+              fail(m, $sformatf("AWVALID of write AWSNOOP %b to line 0x%0h while the snoop %b of its AC handshake in cycle %0d waits for CR",
+                                req.aw.snoop, line, snoops[m][i].snoop, snoops[m][i].ac_cycle));
+            end
+          end
+        end
+        aw_waiting[m] = req.aw_valid && !rsp.aw_ready;
 
         // AW
         if (req.aw_valid && rsp.aw_ready) begin
@@ -659,7 +689,16 @@ module dz_tb_ace_checker #(
           rec.line     = line_of(rsp.ac.addr);
           rec.snoop    = rsp.ac.snoop;
           rec.snapshot = state_of(m, rec.line);
+          rec.ac_cycle = cycle;
           if (rec.snoop[3:1] != 3'b111) begin
+            bit queued;
+            queued = 1'b0;
+            foreach (snoops[m][i]) queued |= snoops[m][i].line == rec.line;
+            if (!queued && (!snoop_seen[m].exists(rec.line) ||
+                            cycle - snoop_seen[m][rec.line] > SnoopRunGap)) begin
+              snoop_run_start[m][rec.line] = cycle;
+            end
+            snoop_seen[m][rec.line] = cycle;
             foreach (rack_due[m][i]) begin
               if (rack_due[m][i].line == rec.line && rack_due[m][i].kind != C_NONE) begin
                 fail(m, $sformatf("snoop to line 0x%0h before its RACK", rec.line));
@@ -682,6 +721,7 @@ module dz_tb_ace_checker #(
           end else begin
             snoop_rec rec;
             rec = snoops[m].pop_front();
+            snoop_seen[m][rec.line] = cycle;
             snoop_answer(m, rec, req.cr.resp);
             if (req.cr.resp[dz_pkg::CrDataTransfer]) dt_responses[m]++;
           end

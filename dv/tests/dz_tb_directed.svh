@@ -831,6 +831,123 @@
       measure("r_channel_utilization", ratio, 0.85, 1'b1);
     endtask
 
+    // SUSTAINED STREAMING
+    // Loads to consecutive new lines, long enough that the first burst of fills does not decide
+    // the figure. Every R beat of cache 0 is recorded, and the R-channel share is taken over the
+    // whole stream and over the part after the first StreamSkipLines reads. The turnaround of
+    // an ARID is the distance from its read's last R beat to the next AR with that ID.
+    localparam int unsigned StreamSkipLines = 32;
+
+    longint stream_beats[$];
+    longint stream_last_r[int];
+    longint stream_turn_sum;
+    longint stream_turn_count;
+    longint stream_turn_worst;
+    longint stream_exact;       // reads whose first beat came exactly 60 cycles after AR
+    longint stream_reads;
+    bit     stream_watch_on;
+
+    task stream_watch();
+      longint ar_at[int];
+      bit first_seen[int];
+      while (stream_watch_on) begin
+        @(posedge clk);
+        if (ace_req[0].ar_valid && ace_rsp[0].ar_ready) begin
+          int id;
+          id = int'(ace_req[0].ar.id);
+          if (stream_last_r.exists(id)) begin
+            longint turn;
+            turn = longint'(cycle) - stream_last_r[id];
+            stream_turn_sum += turn;
+            stream_turn_count++;
+            if (turn > stream_turn_worst) begin
+              stream_turn_worst = turn;
+            end
+            stream_last_r.delete(id);
+          end
+          ar_at[id] = longint'(cycle);
+          first_seen[id] = 0;
+          stream_reads++;
+        end
+        if (ace_rsp[0].r_valid && ace_req[0].r_ready) begin
+          int id;
+          id = int'(ace_rsp[0].r.id);
+          stream_beats.push_back(longint'(cycle));
+          if (ar_at.exists(id) && !first_seen[id]) begin
+            first_seen[id] = 1;
+            if (longint'(cycle) - ar_at[id] == 60) begin
+              stream_exact++;
+            end
+          end
+          if (ace_rsp[0].r.last) begin
+            stream_last_r[id] = longint'(cycle);
+          end
+        end
+      end
+    endtask
+
+    task t_stream_sustained();
+      int lines;
+      int beats_per_line;
+      int skip;
+      real whole;
+      real later;
+      real turn_mean;
+      lines = 3000;
+      void'($value$plusargs("stream_lines=%d", lines));
+      beats_per_line = LineBytes / (Cfg.ace_data_bits / 8);
+      skip = StreamSkipLines * beats_per_line;
+      u_ic.set_mode_fixed(60);
+      for (int k = 0; k < lines; k++) begin
+        addr_t a;
+        a = StreamBase + addr_t'(k * LineBytes);
+        for (int i = 0; i < 8; i++) begin
+          model.init_byte(a + addr_t'(i), byte'(u_ic.mem_read_byte(a[Cfg.pa_bits-1:0] +
+                                                                  Cfg.pa_bits'(i))));
+        end
+      end
+      stream_beats.delete();
+      stream_last_r.delete();
+      stream_turn_sum = 0;
+      stream_turn_count = 0;
+      stream_turn_worst = 0;
+      stream_exact = 0;
+      stream_reads = 0;
+      stream_watch_on = 1;
+      fork
+        stream_watch();
+      join_none
+      for (int k = 0; k < lines; k++) begin
+        void'(ld(0, StreamBase + addr_t'(k * LineBytes)));
+      end
+      wait_idle(0);
+      cycles(4);
+      stream_watch_on = 0;
+      if (stream_beats.size() != lines * beats_per_line || stream_beats.size() <= skip) begin
+        fail($sformatf("stream of %0d lines gave %0d R beats, expected %0d", lines,
+                       stream_beats.size(), lines * beats_per_line));
+        return;
+      end
+      whole = real'(stream_beats.size()) /
+              real'(stream_beats[$] - stream_beats[0] + 1);
+      later = real'(stream_beats.size() - skip) /
+              real'(stream_beats[$] - stream_beats[skip] + 1);
+      turn_mean = (stream_turn_count == 0) ? 0.0 :
+                  real'(stream_turn_sum) / real'(stream_turn_count);
+      $display("SUSTAINED STREAM %0d lines, %0d reads, %0d R beats in %0d cycles from the first to the last R beat (%.4f), after the first %0d lines %0d beats in %0d cycles (%.4f)",
+               lines, stream_reads, stream_beats.size(), stream_beats[$] - stream_beats[0] + 1,
+               whole, StreamSkipLines, stream_beats.size() - skip,
+               stream_beats[$] - stream_beats[skip] + 1, later);
+      $display("SUSTAINED STREAM ARID turnaround from last R beat to next AR: mean %.2f cycles, worst %0d cycles over %0d reuses; %0d of %0d reads had their first beat 60 cycles after AR",
+               turn_mean, stream_turn_worst, stream_turn_count, stream_exact, stream_reads);
+      if (stream_reads != lines || stream_turn_count == 0) begin
+        fail($sformatf("stream of %0d lines issued %0d reads with %0d ARID reuses", lines,
+                       stream_reads, stream_turn_count));
+      end
+      measure("r_channel_utilization_sustained", whole, 0.85, 1'b1);
+      measure("r_channel_utilization_after_start", later, 0.85, 1'b1);
+    endtask
+
     function int worst_snoop(int c);
       int worst;
       worst = -1;
@@ -1524,6 +1641,7 @@
         "b_error":              t_b_error();
         "reset":                t_reset();
         "stream":               t_stream();
+        "stream_sustained":     t_stream_sustained();
         "snoop_idle":           t_snoop_idle();
         "snoop_busy":           t_snoop_busy();
         "ldst_rate":            t_ldst_rate();

@@ -1834,6 +1834,377 @@
       endcase
     endfunction
 
+    // REPLAYED LOAD AHEAD OF A STORE TO ITS BYTES
+    // Loads and stores run over four UniqueDirty lines, every load followed one or two cycles
+    // later by a store to the same eight bytes, while snoops that carry data take every data
+    // bank of cache 0 at a swept offset. A load that loses its bank is replayed, and it must
+    // still return the value of the stores older than it, never the store taken after it.
+    // The dense rounds run 12 pairs at full rate. The sparse rounds run one pair, with a store
+    // to another word of its line taken up to 15 cycles ahead of the load, so the younger
+    // store can merge into a store-merge entry that is about to drain. The short rounds run two
+    // to four pairs.
+    localparam int unsigned ReplayDenseRounds = 160;
+    localparam int unsigned ReplaySparseRounds = 768;
+    localparam int unsigned ReplayShortRounds = 384;
+    localparam int unsigned ReplayWindow = 8;   // cycles after the AC handshake
+
+    typedef struct {
+      longint     seq;
+      logic [63:0] value;
+    } word_write_t;
+
+    word_write_t replay_history[addr_t][$];
+    int replay_checked;
+    int replay_replayed;
+    int replay_windows;
+    int replay_fastest;
+
+    // Pairs start at cycle lead, the snoop goes out at cycle snoop_at of the round, and with
+    // ahead above 0 a store to the next word of the first pair's line comes ahead cycles before
+    task replay_round(addr_t lines[4], addr_t snooped, int pairs, int lead, int snoop_at,
+                      int store_lag, int ahead, int first, logic [3:0] kind, string what);
+      dz_tb_txn pair_ld[$];
+      dz_tb_txn pair_st[$];
+      dz_tb_txn pair_st_ahead[$];
+      int words;
+      words = LineBytes / 8;
+      for (int k = 0; k < lead + pairs + store_lag || k <= snoop_at; k++) begin
+        if (k == snoop_at) begin
+          u_ic.raw_snoop(0, snooped[Cfg.pa_bits-1:0], kind);
+        end
+        if (ahead > 0 && k == lead - ahead) begin
+          addr_t line;
+          addr_t a;
+          line = lines[first % 4];
+          a = line + addr_t'(8 * ((first / 4 + 1) % words));
+          pair_st_ahead.push_back(st(0, DZ_ST_STORE, a));
+        end
+        if (k >= lead && k < lead + pairs) begin
+          int j;
+          j = first + k - lead;
+          pair_ld.push_back(ld(0, lines[j % 4] + addr_t'(8 * ((j / 4) % words))));
+        end
+        if (k >= lead + store_lag && k < lead + store_lag + pairs) begin
+          pair_st.push_back(st(0, DZ_ST_STORE, pair_ld[k - lead - store_lag].addr));
+        end
+        @(posedge clk);
+      end
+      wait_idle(0);
+
+      // Every load against the stores taken before it, in the order they were taken
+      foreach (pair_st_ahead[k]) begin
+        word_write_t h;
+        h.seq = pair_st_ahead[k].seq;
+        h.value = stored(pair_st_ahead[k]);
+        replay_history[pair_st_ahead[k].addr].push_back(h);
+      end
+      foreach (pair_st[k]) begin
+        word_write_t h;
+        h.seq = pair_st[k].seq;
+        h.value = stored(pair_st[k]);
+        replay_history[pair_st[k].addr].push_back(h);
+      end
+      foreach (pair_ld[k]) begin
+        dz_tb_txn t;
+        logic [63:0] expected;
+        longint latency;
+        longint latest;
+        bit near_snoop;
+        t = pair_ld[k];
+        expected = replay_history[t.addr][0].value;
+        latest = -2;
+        foreach (replay_history[t.addr][i]) begin
+          if (replay_history[t.addr][i].seq < t.seq && replay_history[t.addr][i].seq > latest) begin
+            expected = replay_history[t.addr][i].value;
+            latest = replay_history[t.addr][i].seq;
+          end
+        end
+        expect_value(t, expected, $sformatf("%s pair %0d", what, k));
+        replay_checked++;
+        latency = t.rsp_cycle - t.issue_cycle;
+        if (latency < longint'(replay_fastest)) begin
+          replay_fastest = int'(latency);
+        end
+        if (latency <= 3) begin
+          continue;
+        end
+        replay_replayed++;
+        near_snoop = 0;
+        foreach (rule_ac[i]) begin
+          if (rule_ac[i].cache == 0 && same_line(rule_ac[i].addr, snooped) &&
+              t.issue_cycle >= rule_ac[i].cycle &&
+              t.issue_cycle <= rule_ac[i].cycle + ReplayWindow) begin
+            near_snoop = 1;
+          end
+        end
+        // The younger store to its bytes was taken while the load waited
+        if (near_snoop && pair_st[k].seq > t.seq && pair_st[k].issue_cycle < t.rsp_cycle) begin
+          replay_windows++;
+        end
+      end
+      rule_ac.delete();
+      rule_cr.delete();
+      rule_ar.delete();
+      rule_aw.delete();
+      rule_b.delete();
+      rule_r_last.delete();
+      rule_rack.delete();
+    endtask
+
+    task t_rule_replay_store_order();
+      addr_t lines[4];
+      addr_t snooped;
+      int words;
+      u_ic.set_mode_fast();
+      rule_watch_start();
+      words = LineBytes / 8;
+
+      // Four lines and the snooped line held UniqueDirty
+      for (int j = 0; j < 4; j++) begin
+        lines[j] = fresh_line();
+      end
+      snooped = fresh_line();
+      for (int j = 0; j < 4; j++) begin
+        for (int w = 0; w < words; w++) begin
+          dz_tb_txn s;
+          word_write_t h;
+          s = st(0, DZ_ST_STORE, lines[j] + addr_t'(8 * w));
+          h.seq = -1;
+          h.value = stored(s);
+          replay_history[lines[j] + addr_t'(8 * w)].push_back(h);
+        end
+      end
+      void'(st(0, DZ_ST_STORE, snooped));
+      fence(0);
+      wait_all_idle();
+
+      replay_checked = 0;
+      replay_replayed = 0;
+      replay_windows = 0;
+      replay_fastest = 1000;
+      for (int round = 0; round < ReplayDenseRounds; round++) begin
+        replay_round(lines, snooped, 12, 0, round % 10, 1 + (round / 10) % 2, 0, 4 * (round / 20),
+                     (round % 2 == 0) ? AcSnoopReadShared : AcSnoopReadOnce,
+                     $sformatf("dense round %0d", round));
+      end
+      for (int round = 0; round < ReplaySparseRounds; round++) begin
+        replay_round(lines, snooped, 1, 16, 8 + round % 16, 1 + (round / 256) % 3,
+                     (round / 16) % 16, round / 4 + round / 128,
+                     (round % 3 == 0) ? AcSnoopReadOnce : AcSnoopReadShared,
+                     $sformatf("sparse round %0d", round));
+      end
+      for (int round = 0; round < ReplayShortRounds; round++) begin
+        replay_round(lines, snooped, 2 + (round / 16) % 3, 16, 8 + round % 16,
+                     1 + (round / 48) % 2, 2 * ((round / 96) % 4), round / 2,
+                     (round % 2 == 0) ? AcSnoopReadShared : AcSnoopReadOnce,
+                     $sformatf("short round %0d", round));
+      end
+      $display("REPLAY STORE ORDER %0d loads checked, fastest answer %0d cycles, %0d replayed, %0d replayed within %0d cycles of a snoop's AC with the younger store to their bytes taken before their answer",
+               replay_checked, replay_fastest, replay_replayed, replay_windows, ReplayWindow);
+      if (replay_windows == 0) begin
+        fail("no replayed load met a younger store to its bytes after a snoop, so the case was not reached");
+      end
+      final_check();
+    endtask
+
+    // SC AND A YOUNGER LR IN ONE CYCLE
+    // After an LR of a UniqueDirty line, an SC of it is taken together with an LR on the load
+    // channel, which is the younger of the two. Four kinds of round:
+    //   0: NC LR in the SC's cycle
+    //   1: device LR in the SC's cycle
+    //   2: NC LR offered one cycle after the SC, taken when the load channel is ready
+    //   3: cacheable LR of another line in the SC's cycle
+    // The SC must succeed every time. The LR then holds the reservation: an NC or device SC of
+    // its address succeeds on EXOKAY, and an SC of the other cacheable line succeeds.
+    localparam int unsigned ScLrRounds = 32;
+
+    task t_rule_sc_lr_same_cycle();
+      int met[4];
+      u_ic.set_mode_fast();
+      for (int kind = 0; kind < 4; kind++) begin
+        met[kind] = 0;
+      end
+      for (int round = 0; round < ScLrRounds; round++) begin
+        int kind;
+        addr_t x;
+        addr_t y;
+        dz_tb_txn t;
+        dz_tb_txn sc;
+        dz_tb_txn lr;
+        dz_tb_txn after;
+        kind = round % 4;
+        x = fresh_line();
+        y = '0;
+        void'(st(0, DZ_ST_STORE, x + 8));
+        fence(0);
+        t = ld(0, x, 3, DZ_LD_LR);
+        wait_done(t);
+        cycles(round % 3);
+
+        case (kind)
+          0, 1: begin
+            y = nc_pool[0][kind] + addr_t'(8 * (round % (LineBytes / 8)));
+            sc = st(0, DZ_ST_SC, x);
+            lr = ld(0, y, 3, DZ_LD_LR);
+          end
+          2: begin
+            y = nc_pool[0][0] + addr_t'(8 * (round % (LineBytes / 8)));
+            sc = st(0, DZ_ST_SC, x);
+            @(posedge clk);
+            lr = ld(0, y, 3, DZ_LD_LR);
+          end
+          default: begin
+            y = fresh_line();
+            void'(st(0, DZ_ST_STORE, y + 8));
+            fence(0);
+            t = ld(0, x, 3, DZ_LD_LR);
+            wait_done(t);
+            sc = st(0, DZ_ST_SC, x);
+            lr = ld(0, y, 3, DZ_LD_LR);
+          end
+        endcase
+        wait_limit(sc, 3000, "SC taken with a younger LR");
+        wait_limit(lr, 3000, "LR taken with an older SC");
+        if ((kind == 2) ? (lr.issue_cycle > sc.issue_cycle) : (lr.issue_cycle == sc.issue_cycle)) begin
+          met[kind]++;
+        end else begin
+          $display("round %0d kind %0d: SC taken in cycle %0d and LR in %0d", round, kind,
+                   sc.issue_cycle, lr.issue_cycle);
+        end
+        if (sc.rsp_data != 0 || sc.rsp_err != DZ_ERR_NONE) begin
+          fail($sformatf("round %0d kind %0d: SC of live reservation, taken in cycle %0d with the LR %s in cycle %0d, answered %0d %s, expected 0",
+                         round, kind, sc.issue_cycle, lr.name(), lr.issue_cycle, sc.rsp_data,
+                         sc.rsp_err.name()));
+        end
+        expect_err(lr, DZ_ERR_NONE, "LR taken with an older SC");
+
+        // The younger LR holds the reservation
+        after = st(0, DZ_ST_SC, y);
+        wait_limit(after, 3000, "SC of the younger LR's address");
+        if (after.rsp_data != 0 || after.rsp_err != DZ_ERR_NONE) begin
+          fail($sformatf("round %0d kind %0d: SC of the address of the younger LR answered %0d %s, expected 0",
+                         round, kind, after.rsp_data, after.rsp_err.name()));
+        end
+        fence(0);
+      end
+      $display("SC LR SAME CYCLE rounds with the intended timing: NC LR same cycle %0d, device LR same cycle %0d, NC LR later %0d, cacheable LR same cycle %0d, of %0d each",
+               met[0], met[1], met[2], met[3], ScLrRounds / 4);
+      for (int kind = 0; kind < 4; kind++) begin
+        if (met[kind] == 0) begin
+          fail($sformatf("no round of kind %0d took the SC and the LR in the intended cycles", kind));
+        end
+      end
+      final_check();
+    endtask
+
+    // WRITE OF A LINE AGAINST AN EARLIER SNOOP OF IT
+    // A ReadOnce of a dirty line has its AC handshake at a swept distance behind the start of
+    // the line's write: a CBO_CLEAN of a SharedDirty line (WriteClean), or a miss whose victim
+    // is the line (WriteBack). A snoop whose AC handshake came before the write raised AWVALID
+    // must have had its CR handshake before it.
+    localparam int unsigned WriteSnoopGaps = 20;
+
+    task wait_snoops(int c, longint target);
+      for (int n = 0; n < 1000 && u_ic.snoops_done[c] < target; n++) begin
+        @(posedge clk);
+      end
+    endtask
+
+    task t_rule_write_snoop_cr();
+      int ahead[2];
+      int late[2];
+      u_ic.set_mode_fast();
+      rule_watch_start();
+      for (int kind = 0; kind < 2; kind++) begin
+        ahead[kind] = 0;
+        late[kind] = 0;
+      end
+      for (int round = 0; round < 2 * WriteSnoopGaps; round++) begin
+        int kind;
+        int gap;
+        addr_t x;
+        longint start;
+        longint snooped;
+        longint ac;
+        longint cr;
+        longint aw;
+        dz_tb_txn t;
+        kind = round / WriteSnoopGaps;
+        gap = round % WriteSnoopGaps;
+        x = fresh_line();
+        void'(st(0, DZ_ST_STORE, x + 8));
+        fence(0);
+        if (kind == 0) begin
+          // SharedDirty: a ReadShared keeps the dirty line here
+          snooped = u_ic.snoops_done[0] + 1;
+          u_ic.raw_snoop(0, x[Cfg.pa_bits-1:0], AcSnoopReadShared);
+          wait_snoops(0, snooped);
+        end else begin
+          for (int j = 1; j < Cfg.ways; j++) begin
+            t = ld(0, same_set_line(x, j));
+            wait_done(t);
+          end
+        end
+        wait_all_idle();
+        // Past the run of snoops of the line that the ACE checker counts for the hold
+        cycles(40);
+
+        start = longint'(cycle);
+        if (kind == 0) begin
+          t = st(0, DZ_ST_CBO_CLEAN, x);
+        end else begin
+          t = ld(0, same_set_line(x, Cfg.ways));
+        end
+        while (!t.issued) begin
+          @(posedge clk);
+        end
+        cycles(gap);
+        snooped = u_ic.snoops_done[0] + 1;
+        u_ic.raw_snoop(0, x[Cfg.pa_bits-1:0], AcSnoopReadOnce);
+        wait_limit(t, 3000, (kind == 0) ? "CBO_CLEAN of a SharedDirty line" :
+                   "miss whose victim is a dirty line");
+        wait_snoops(0, snooped);
+        wait_all_idle();
+        cycles(10);
+
+        ac = ac_cycle_of(0, x, start);
+        cr = -1;
+        foreach (rule_cr[k]) begin
+          if (cr < 0 && rule_cr[k].cache == 0 && same_line(rule_cr[k].addr, x) &&
+              rule_cr[k].cycle >= ac) begin
+            cr = rule_cr[k].cycle;
+          end
+        end
+        aw = first_aw_of(0, x, start);
+        if (ac < 0 || cr < 0) begin
+          fail($sformatf("round %0d: ReadOnce of line %h not seen on AC and CR", round, x));
+          continue;
+        end
+        if (aw < 0) begin
+          if (kind == 0) begin
+            fail($sformatf("round %0d: CBO_CLEAN of the SharedDirty line %h issued no write",
+                           round, x));
+          end
+          continue;
+        end
+        if (ac < aw) begin
+          ahead[kind]++;
+          if (cr >= aw) begin
+            late[kind]++;
+            fail($sformatf("round %0d: %s of line %h raised AWVALID in cycle %0d, after the ReadOnce AC handshake in cycle %0d and before its CR handshake in cycle %0d (CBO or miss taken in cycle %0d)",
+                           round, (kind == 0) ? "WriteClean" : "WriteBack", x, aw, ac, cr,
+                           t.issue_cycle));
+          end
+        end
+      end
+      $display("WRITE SNOOP CR snoops with the AC handshake before AWVALID: WriteClean %0d of %0d (%0d with AWVALID before the CR), WriteBack %0d of %0d (%0d with AWVALID before the CR)",
+               ahead[0], WriteSnoopGaps, late[0], ahead[1], WriteSnoopGaps, late[1]);
+      if (ahead[0] == 0 || ahead[1] == 0) begin
+        fail("no ReadOnce met a WriteClean or no ReadOnce met a WriteBack before AWVALID, so the case was not reached");
+      end
+      final_check();
+    endtask
+
     function bit rule_case_test(string name);
       return name.len() > 5 && name.substr(0, 4) == "rule_";
     endfunction
@@ -1858,6 +2229,9 @@
         "rule_flush_snoop_write": t_rule_flush_snoop_write();
         "rule_snoop_known_state": t_rule_snoop_known_state();
         "rule_snoop_ue_dirty":  t_rule_snoop_ue_dirty();
+        "rule_replay_store_order": t_rule_replay_store_order();
+        "rule_sc_lr_same_cycle": t_rule_sc_lr_same_cycle();
+        "rule_write_snoop_cr":  t_rule_write_snoop_cr();
         default:               fail($sformatf("unknown test %s", name));
       endcase
     endtask

@@ -2114,6 +2114,7 @@
       int ahead[2];
       int late[2];
       u_ic.set_mode_fast();
+      u_ic.gen_checker.u_checker.snoop_write_check = 1'b1;
       rule_watch_start();
       for (int kind = 0; kind < 2; kind++) begin
         ahead[kind] = 0;
@@ -2190,10 +2191,11 @@
         if (ac < aw) begin
           ahead[kind]++;
           if (cr >= aw) begin
+            string write;
             late[kind]++;
+            write = (kind == 0) ? "WriteClean" : "WriteBack";
             fail($sformatf("round %0d: %s of line %h raised AWVALID in cycle %0d, after the ReadOnce AC handshake in cycle %0d and before its CR handshake in cycle %0d (CBO or miss taken in cycle %0d)",
-                           round, (kind == 0) ? "WriteClean" : "WriteBack", x, aw, ac, cr,
-                           t.issue_cycle));
+                           round, write, x, aw, ac, cr, t.issue_cycle));
           end
         end
       end
@@ -2203,6 +2205,10 @@
         fail("no ReadOnce met a WriteClean or no ReadOnce met a WriteBack before AWVALID, so the case was not reached");
       end
       final_check();
+      // With +verilator+error+limit raised, the run goes on past the checker's reports
+      if (u_ic.gen_checker.u_checker.error_count != 0) begin
+        fail($sformatf("ACE checker reported %0d errors", u_ic.gen_checker.u_checker.error_count));
+      end
     endtask
 
     function bit rule_case_test(string name);

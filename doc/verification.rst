@@ -59,6 +59,7 @@ Top-level testbench
 ``dv/tb/dz_tb_top.sv`` builds one to four L1 caches of one configuration with the interconnect (``dv/ace``), a core agent per cache and an ACE monitor per port. Reset starts from random state (``+verilator+rand+reset+2``, ``--x-initial unique``), and assertions are on. A watchdog fails any run that makes no progress for 20,000 cycles.
 
 - The interconnect snoops every other master for each coherent request, serializes requests per line, and checks the cache's side of ACE: handshake stability, W and CD beat counts, CR and CD order, one transaction per line, RACK and WACK counts, the RACK bound of the L1, the snoop table, at most one Unique holder and exactly one dirty owner per line.
+- With ``+ace_snoop_write_check``, or when a test sets it, the checker also fails a run when a WriteBack, WriteClean or Evict raises AWVALID while a snoop of its line whose AC handshake came first waits for its CR. Snoops whose AC came 14 or more cycles after the first AC of a run of snoops of the line are let through, for the 16-cycle hold. The port does not show when the write was ready, so the run is taken from its first AC, and a run ends after 32 cycles with no AC or CR of the line. The check is off by default because six tests of the suite meet the fault it finds (see ``top_rule_write_snoop_cr``).
 - The checker knows a line is poisoned when a fill arrives with PassDirty and an error, or when a dirty line answers a snoop with Error, keeps its copy, and gives an answer that the dirty line's row with Error added cannot give (a dirty word read uncorrectable is poisoned only when its repair runs). After an answer that fits both from a line held UniqueDirty, the line is taken as SharedDirty or poisoned Unique, and either column is accepted next. When the answer with Error also fits a clean line, the clean state and Invalid are accepted next as well, because a clean line read with an uncorrectable word answers that way and its repair then drops it. A known poisoned line must answer as the poisoned column of the snoop table gives, with WasUnique only when it is held Unique, and a poisoned Shared line must never be written back. A poisoned Unique line may also answer as UniqueDirty, because CBO_ZERO clears the poison without ACE traffic. Tests that inject double-bit errors let the monitor consider every possibly dirty line as possibly poisoned, and accept Error added to an answer that transfers data.
 - The ACE monitor of each port keeps what the cache may hold per line and checks every CR against the snoop table. A snoop takes effect in the main pipe, and its CR may follow the AW handshake of a write of its line that the snoop met before AWVALID (CR order and CR backpressure allow that). For such a snoop the monitor also accepts the answer from the line as it was before the write, and applies the write after it. An Evict of a line that the monitor holds dirty is not an error while a snoop of that line is unanswered, because the snoop may have taken the dirty data. The interconnect's checker judges that case from the state at the AC handshake. A line that the cache's core has not written since reset (no store, SC, AMO or CBO_ZERO of the line was accepted) is dirty only when a fill made it so, and a test in which clean lines leave only with ACE traffic (EVICT_EN set, no array errors, no CBOs) tells the monitor so, which then takes a line it holds as really held. Only with both can a snoop answer tell UC from UD or SC from I.
 - The scoreboard checks every load against the per-address order of stores. Store data is unique per byte, and a load fails when the value it returns cannot be placed in the coherence order, is older than a value its core has already seen, or is older than its core's own latest store. AMO and SC results are checked too. At the end of every test every line is flushed and the memory image is compared byte by byte.
@@ -471,6 +472,12 @@ These directed tests (``dv/tests/dz_tb_rule_cases.svh``) each take one rule of t
      - cache 0 stores every core word of a line it does not hold but the last (at build 4, where one core word is the line, the low 8 bytes of it). After 0 to 7 idle cycles a load of the last 8 bytes is taken, and in the next cycle a store that completes the line (16 rounds). One of the gaps puts that store in the cycle the partial entry's drain is taken. The load must return the line's bytes as they were before the younger store, and the test fails if the two requests were not taken in consecutive cycles. The test prints how many lines drained with MakeUnique. Against the RTL before the fix, 2 of the 16 rounds failed at each build, both with a MakeUnique
    * - ``top_rule_evict_hold``, ``top_b2_rule_evict_hold``
      - ReadOnce snoops of a dirty line are kept queued at cache 0 (interconnect ``raw_snoop``, CR and CD ready half the time) while the line is flushed or evicted by misses to its set, one to three at a time in the first eight rounds and ``snoop_entries`` in the last four. After an eviction, at most 16 + ``snoop_entries`` CRs of the line may come between the answer of the last miss and the write's AWVALID. The stream runs for up to 1,000 cycles, so a write that waits for the stream fails in either case. At least one round must have a CR of the line between that reference and the AW. The test prints the most CRs and cycles seen before an AW
+   * - ``top_rule_replay_store_order``, ``top_b2_rule_replay_store_order``
+     - four lines and a fifth line of cache 0 are UniqueDirty. Loads run over their words, each followed one to three cycles later by a store to the same eight bytes, while ReadShared and ReadOnce snoops of the fifth line (``raw_snoop``) take every data bank at swept offsets. Dense rounds run 12 pairs at full rate (160 rounds), sparse rounds one pair with a store to the next word of its line 0 to 15 cycles ahead of the load (768 rounds), and short rounds two to four pairs (384 rounds). Every load must return the latest store taken before it, and the scoreboard checks it too. A load answered later than 3 cycles, taken within 8 cycles after a snoop's AC, whose younger store was taken before its answer, counts as a window, and at least one must be reached. The test prints the count. On the RTL of 44a2a71, 8 loads at build 0 (seed 61) returned the younger store's data, and build 2 (seed 261) passed with 136 windows
+   * - ``top_rule_sc_lr_same_cycle``
+     - after an LR of a UniqueDirty line, an SC of it is taken in the cycle of an NC LR or a device LR, or of a cacheable LR of another line, or is followed by an NC LR taken later (32 rounds). The SC must succeed without an error every time, and an SC of the younger LR's address must then succeed as well (EXOKAY for NC and device). Each kind must take the SC and the LR in its intended cycles at least once. On the RTL of 44a2a71 every NC and device round failed with SC result 1, and the other two kinds passed
+   * - ``top_rule_write_snoop_cr``, ``top_b2_rule_write_snoop_cr``
+     - a ReadOnce of a dirty line (``raw_snoop``) has its AC handshake 0 to 19 cycles after a CBO_CLEAN of the line held SharedDirty is taken, and after a miss whose victim is the line held UniqueDirty is taken (fast reads, 40 rounds). When the AC handshake came before the write's AWVALID, the CR handshake must come before it too. The checker's rule is on, and the run goes on past its reports (``+verilator+error+limit``) and fails on their count. At least one WriteClean and one WriteBack must meet the snoop before AWVALID. The test prints both counts. On the RTL of 44a2a71 two WriteClean and two WriteBack rounds failed at each build, each with AWVALID one or two cycles after the AC
    * - ``top_rule_ecc_load_wait``
      - a double-bit error in a clean or a dirty line of cache 0, then a load of the word while both caches run random traffic on other lines. The clean line answers without an error, the dirty one answers ``DZ_ERR_ECC`` and stays poisoned. The specification bounds the wait for the repair (98 cycles from a pass that queues it), which the repair queue's assertion checks in every L1 simulation, but not the answer, which for a clean line includes the refetch. The worst latency from request to answer is printed and only a load unanswered after 4,000 cycles fails
    * - ``top_rule_cbo_evict_race``, ``top_b2_rule_cbo_evict_race``, ``top_b4_rule_cbo_evict_race_pf``
@@ -995,7 +1002,7 @@ Measurements
      - ``top_ldst_rate``, and for resident copy loops ``top_ldst_copy_loop`` (whole-word stores) and ``top_ldst_copy_stride`` (one store per line)
    * - R-channel cycles carrying data, streaming misses, 16 MSHRs, 128-bit ACE, 60-cycle read latency
      - at least 85%
-     - ``top_stream``
+     - ``top_stream`` (512 lines), ``top_stream_sustained`` (3,000 lines, also after the first 32, with the ARID turnaround from last R beat to next AR)
    * - CR after the AC handshake, core idle
      - at most 8 cycles
      - ``top_snoop_idle``

@@ -473,7 +473,7 @@ These directed tests (``dv/tests/dz_tb_rule_cases.svh``) each take one rule of t
    * - ``top_rule_evict_hold``, ``top_b2_rule_evict_hold``
      - ReadOnce snoops of a dirty line are kept queued at cache 0 (interconnect ``raw_snoop``, CR and CD ready half the time) while the line is flushed or evicted by misses to its set, one to three at a time in the first eight rounds and ``snoop_entries`` in the last four. After an eviction, at most 16 + ``snoop_entries`` CRs of the line may come between the answer of the last miss and the write's AWVALID. The stream runs for up to 1,000 cycles, so a write that waits for the stream fails in either case. At least one round must have a CR of the line between that reference and the AW. The test prints the most CRs and cycles seen before an AW
    * - ``top_rule_replay_store_order``, ``top_b2_rule_replay_store_order``
-     - four lines and a fifth line of cache 0 are UniqueDirty. Loads run over their words, each followed one to three cycles later by a store to the same eight bytes, while ReadShared and ReadOnce snoops of the fifth line (``raw_snoop``) take every data bank at swept offsets. Dense rounds run 12 pairs at full rate (160 rounds), sparse rounds one pair with a store to the next word of its line 0 to 15 cycles ahead of the load (768 rounds), and short rounds two to four pairs (384 rounds). Every load must return the latest store taken before it, and the scoreboard checks it too. A load answered later than 3 cycles, taken within 8 cycles after a snoop's AC, whose younger store was taken before its answer, counts as a window, and at least one must be reached. The test prints the count. On the RTL of 44a2a71, 8 loads at build 0 (seed 61) returned the younger store's data, and build 2 (seed 261) passed with 136 windows
+     - four lines and a fifth line of cache 0 are UniqueDirty. Loads of eight bytes run over their words, each followed one or two cycles later by a store to the same bytes, while ReadShared and ReadOnce snoops of the fifth line (``raw_snoop``) take every data bank at swept offsets. Dense rounds run 12 pairs at full rate (160 rounds), sparse rounds one pair with a store to the next word of its line 0 to 15 cycles ahead of the load and a younger store of eight bytes or one byte (1,024 rounds), and short rounds two to four pairs (384 rounds). Every byte of every load must hold the latest store taken before the load, and the scoreboard checks it too. A load answered later than 3 cycles, taken within 8 cycles after a snoop's AC, whose younger store was taken before its answer, counts as a window, and at least one must be reached. The test prints the count. On the RTL of 44a2a71, 9 loads at build 0 (seed 61) returned the younger store's data, one of them only its one byte, and build 2 (seed 261) passed with 152 windows
    * - ``top_rule_sc_lr_same_cycle``
      - after an LR of a UniqueDirty line, an SC of it is taken in the cycle of an NC LR or a device LR, or of a cacheable LR of another line, or is followed by an NC LR taken later (32 rounds). The SC must succeed without an error every time, and an SC of the younger LR's address must then succeed as well (EXOKAY for NC and device). Each kind must take the SC and the LR in its intended cycles at least once. On the RTL of 44a2a71 every NC and device round failed with SC result 1, and the other two kinds passed
    * - ``top_rule_write_snoop_cr``, ``top_b2_rule_write_snoop_cr``

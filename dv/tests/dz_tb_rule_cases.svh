@@ -1836,24 +1836,24 @@
 
     // REPLAYED LOAD AHEAD OF A STORE TO ITS BYTES
     // Loads and stores run over four UniqueDirty lines, every load followed one or two cycles
-    // later by a store to the same eight bytes, while snoops that carry data take every data
+    // later by a store to the same bytes, while snoops that carry data take every data
     // bank of cache 0 at a swept offset. A load that loses its bank is replayed, and it must
     // still return the value of the stores older than it, never the store taken after it.
     // The dense rounds run 12 pairs at full rate. The sparse rounds run one pair, with a store
     // to another word of its line taken up to 15 cycles ahead of the load, so the younger
-    // store can merge into a store-merge entry that is about to drain. The short rounds run two
-    // to four pairs.
+    // store can merge into a store-merge entry that is about to drain. The younger store writes
+    // one byte in half of them. The short rounds run two to four pairs.
     localparam int unsigned ReplayDenseRounds = 160;
-    localparam int unsigned ReplaySparseRounds = 768;
+    localparam int unsigned ReplaySparseRounds = 1024;
     localparam int unsigned ReplayShortRounds = 384;
     localparam int unsigned ReplayWindow = 8;   // cycles after the AC handshake
 
     typedef struct {
       longint     seq;
-      logic [63:0] value;
-    } word_write_t;
+      logic [7:0] value;
+    } byte_write_t;
 
-    word_write_t replay_history[addr_t][$];
+    byte_write_t replay_history[addr_t][$];
     int replay_checked;
     int replay_replayed;
     int replay_windows;
@@ -1861,8 +1861,20 @@
 
     // Pairs start at cycle lead, the snoop goes out at cycle snoop_at of the round, and with
     // ahead above 0 a store to the next word of the first pair's line comes ahead cycles before
+    function void replay_record(dz_tb_txn s, longint seq);
+      logic [63:0] value;
+      value = stored(s);
+      for (int i = 0; i < (1 << s.size); i++) begin
+        byte_write_t h;
+        h.seq = seq;
+        h.value = value[i*8+:8];
+        replay_history[s.addr + addr_t'(i)].push_back(h);
+      end
+    endfunction
+
     task replay_round(addr_t lines[4], addr_t snooped, int pairs, int lead, int snoop_at,
-                      int store_lag, int ahead, int first, logic [3:0] kind, string what);
+                      int store_lag, int store_size, int ahead, int first, logic [3:0] kind,
+                      string what);
       dz_tb_txn pair_ld[$];
       dz_tb_txn pair_st[$];
       dz_tb_txn pair_st_ahead[$];
@@ -1885,7 +1897,7 @@
           pair_ld.push_back(ld(0, lines[j % 4] + addr_t'(8 * ((j / 4) % words))));
         end
         if (k >= lead + store_lag && k < lead + store_lag + pairs) begin
-          pair_st.push_back(st(0, DZ_ST_STORE, pair_ld[k - lead - store_lag].addr));
+          pair_st.push_back(st(0, DZ_ST_STORE, pair_ld[k - lead - store_lag].addr, store_size));
         end
         @(posedge clk);
       end
@@ -1893,16 +1905,10 @@
 
       // Every load against the stores taken before it, in the order they were taken
       foreach (pair_st_ahead[k]) begin
-        word_write_t h;
-        h.seq = pair_st_ahead[k].seq;
-        h.value = stored(pair_st_ahead[k]);
-        replay_history[pair_st_ahead[k].addr].push_back(h);
+        replay_record(pair_st_ahead[k], pair_st_ahead[k].seq);
       end
       foreach (pair_st[k]) begin
-        word_write_t h;
-        h.seq = pair_st[k].seq;
-        h.value = stored(pair_st[k]);
-        replay_history[pair_st[k].addr].push_back(h);
+        replay_record(pair_st[k], pair_st[k].seq);
       end
       foreach (pair_ld[k]) begin
         dz_tb_txn t;
@@ -1911,12 +1917,16 @@
         longint latest;
         bit near_snoop;
         t = pair_ld[k];
-        expected = replay_history[t.addr][0].value;
-        latest = -2;
-        foreach (replay_history[t.addr][i]) begin
-          if (replay_history[t.addr][i].seq < t.seq && replay_history[t.addr][i].seq > latest) begin
-            expected = replay_history[t.addr][i].value;
-            latest = replay_history[t.addr][i].seq;
+        for (int b = 0; b < 8; b++) begin
+          addr_t a;
+          a = t.addr + addr_t'(b);
+          expected[b*8+:8] = replay_history[a][0].value;
+          latest = -2;
+          foreach (replay_history[a][i]) begin
+            if (replay_history[a][i].seq < t.seq && replay_history[a][i].seq > latest) begin
+              expected[b*8+:8] = replay_history[a][i].value;
+              latest = replay_history[a][i].seq;
+            end
           end
         end
         expect_value(t, expected, $sformatf("%s pair %0d", what, k));
@@ -1966,12 +1976,7 @@
       snooped = fresh_line();
       for (int j = 0; j < 4; j++) begin
         for (int w = 0; w < words; w++) begin
-          dz_tb_txn s;
-          word_write_t h;
-          s = st(0, DZ_ST_STORE, lines[j] + addr_t'(8 * w));
-          h.seq = -1;
-          h.value = stored(s);
-          replay_history[lines[j] + addr_t'(8 * w)].push_back(h);
+          replay_record(st(0, DZ_ST_STORE, lines[j] + addr_t'(8 * w)), -1);
         end
       end
       void'(st(0, DZ_ST_STORE, snooped));
@@ -1983,19 +1988,20 @@
       replay_windows = 0;
       replay_fastest = 1000;
       for (int round = 0; round < ReplayDenseRounds; round++) begin
-        replay_round(lines, snooped, 12, 0, round % 10, 1 + (round / 10) % 2, 0, 4 * (round / 20),
+        replay_round(lines, snooped, 12, 0, round % 10, 1 + (round / 10) % 2, 3, 0,
+                     4 * (round / 20),
                      (round % 2 == 0) ? AcSnoopReadShared : AcSnoopReadOnce,
                      $sformatf("dense round %0d", round));
       end
       for (int round = 0; round < ReplaySparseRounds; round++) begin
-        replay_round(lines, snooped, 1, 16, 8 + round % 16, 1 + (round / 256) % 3,
-                     (round / 16) % 16, round / 4 + round / 128,
+        replay_round(lines, snooped, 1, 16, 8 + round % 16, 1 + (round / 256) % 2,
+                     (round < 512) ? 3 : 0, (round / 16) % 16, round / 4 + round / 128,
                      (round % 3 == 0) ? AcSnoopReadOnce : AcSnoopReadShared,
                      $sformatf("sparse round %0d", round));
       end
       for (int round = 0; round < ReplayShortRounds; round++) begin
         replay_round(lines, snooped, 2 + (round / 16) % 3, 16, 8 + round % 16,
-                     1 + (round / 48) % 2, 2 * ((round / 96) % 4), round / 2,
+                     1 + (round / 48) % 2, 3, 2 * ((round / 96) % 4), round / 2,
                      (round % 2 == 0) ? AcSnoopReadShared : AcSnoopReadOnce,
                      $sformatf("short round %0d", round));
       end

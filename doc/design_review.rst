@@ -75,7 +75,7 @@ First review
      - The streaming-miss loop had no slack against the 85% R-channel target.
      - medium, target at risk
      - The install wakes one free-MSHR waiter when it enters stage 0, frees the MSHR in stage 3, RACK is queued, and the replay queue is at least MSHRs + 2 deep.
-     - ``top_stream`` (88% measured)
+     - ``top_stream`` and ``top_stream_sustained`` (90% measured)
    * - R13
      - Stage-1 reads and stage-3 writes collide on one-port RAMs, and narrow R beats cannot be written without a mask.
      - medium, unbuildable

@@ -407,7 +407,7 @@ Other features
    * - ``feat_flush``
      - the clean and invalidate forms of the whole-cache flush on dirty and clean lines in every way of six sets, made dirty by store and AMO hits: FLUSH_BUSY, FLUSH read back, memory holding every dirty line when FLUSH_BUSY falls, lines kept or dropped, a start while busy ignored, and a poisoned line reported and kept
    * - ``feat_flush_rand``
-     - flushes of both forms started at random under random two-cache traffic, with the final memory image
+     - flushes of both forms started at random under random two-cache traffic, with the final memory image. Its build-2 seeds 512 and 526 add phantom snoops (``+ace_phantom=50``) and reach a snoop that cancels a flush's WriteClean while another way's write is in flight, and a flush step of a line between its WriteClean's B and its clean state
    * - ``feat_pf_stream``
      - a strided dependent load stream with prefetching off, on, and on with no streams in use, printed in cycles on the line ``PREFETCH``
    * - ``feat_pf_random``

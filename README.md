@@ -66,7 +66,7 @@ Every figure below was printed by the make target in its row, at the default bui
 |---|---|---|---|
 | L1 load-hit latency | 3 cycles | 3 cycles | `make test` (`top_ld_miss_hit`) |
 | one load and one store per cycle | 1 each | 1.00 each | `make test` (`top_ldst_rate`) |
-| R-channel cycles carrying data, streaming misses (16 MSHRs, 128-bit ACE, 60-cycle reads) | at least 85% | 85% | `make test` (`top_stream`) |
+| R-channel cycles carrying data, streaming misses (16 MSHRs, 128-bit ACE, 60-cycle reads) | at least 85% | 90% over 512 lines, 90.2% over 3,000 lines and over the same stream after its first 32 lines, 8 cycles from the last R beat of a read to the next AR of its MSHR | `make test` (`top_stream`, `top_stream_sustained`) |
 | CR latency after AC, core idle / saturated (L1) | 8 / 32 cycles | 7 / 21 cycles | `make test` (`top_snoop_idle`, `top_snoop_busy`) |
 | L2 hit latency | 9 cycles | 9 cycles | `make test` (`l2tb_hit_b1`) |
 | CR latency after AC, inner side idle (L2), L1 answering probes in 3 cycles | 8 cycles | 8 cycles (met) | `make test` (`l2tb_r10_snoop_probe_b1`, `l2tb_snoop_idle_b1`) |

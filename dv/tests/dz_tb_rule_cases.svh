@@ -1834,6 +1834,74 @@
       endcase
     endfunction
 
+    // SNOOPS ACCEPTED BEFORE AWVALID
+    // A write of a line is not issued on AW while a snoop of that line waits for its CR
+    // handshake. For a WriteClean, a WriteBack and an Evict made by a CBO, a round without a
+    // snoop first finds the cycle of the AW. Then one ReadOnce per round is sent so that its AC
+    // handshake falls on each cycle around it, including the cycle in which the eviction buffer
+    // picks the write and the one after.
+    task t_rule_snoop_before_aw();
+      int accepted;
+      int near;
+      u_ic.set_mode_fast();
+      set_ctrl_bits(0, CtrlEvictEn, 1'b1);
+      rule_watch_start();
+      accepted = 0;
+      near = 0;
+      for (int kind = 0; kind < 3; kind++) begin
+        longint base;
+        base = -1;
+        for (int round = -1; round < 10; round++) begin
+          addr_t x;
+          dz_tb_txn c;
+          longint aw;
+          x = fresh_line();
+          make_state(x, (kind == 2) ? 1 : 2);
+          c = st(0, (kind == 0) ? DZ_ST_CBO_CLEAN : DZ_ST_CBO_FLUSH, x);
+          while (!c.issued) begin
+            @(posedge clk);
+          end
+          if (round >= 0) begin
+            cycles((base > 6 + round) ? int'(base - 6 + round) : 0);
+            u_ic.raw_snoop(0, x[Cfg.pa_bits-1:0], AcSnoopReadOnce);
+          end
+          wait_all_idle();
+          aw = first_aw_of(0, x, c.issue_cycle);
+          if (aw < 0) begin
+            fail($sformatf("no write of line %h after its CBO", x));
+            continue;
+          end
+          if (round < 0) begin
+            base = aw - c.issue_cycle;
+          end
+          foreach (rule_ac[k]) begin
+            if (rule_ac[k].cache == 0 && same_line(rule_ac[k].addr, x) &&
+                rule_ac[k].cycle >= c.issue_cycle) begin
+              longint offset;
+              offset = rule_ac[k].cycle - c.issue_cycle;
+              if (offset >= base - 3 && offset <= base) begin
+                near++;
+              end
+              if (rule_ac[k].cycle < aw) begin
+                accepted++;
+                if (crs_between(0, x, rule_ac[k].cycle, aw) == 0) begin
+                  fail($sformatf("line %h: AW in cycle %0d while the snoop accepted in cycle %0d had no CR",
+                                 x, aw, rule_ac[k].cycle));
+                end
+              end
+            end
+          end
+          expect_err(c, DZ_ERR_NONE, "CBO with a snoop of its line");
+        end
+      end
+      $display("SNOOP BEFORE AW %0d snoops accepted before the AW of their line, %0d in the three cycles before the AW of a round without a snoop",
+               accepted, near);
+      if (near == 0) begin
+        fail("no snoop was accepted in the cycles before the AW would rise");
+      end
+      final_check();
+    endtask
+
     function bit rule_case_test(string name);
       return name.len() > 5 && name.substr(0, 4) == "rule_";
     endfunction
@@ -1858,6 +1926,7 @@
         "rule_flush_snoop_write": t_rule_flush_snoop_write();
         "rule_snoop_known_state": t_rule_snoop_known_state();
         "rule_snoop_ue_dirty":  t_rule_snoop_ue_dirty();
+        "rule_snoop_before_aw": t_rule_snoop_before_aw();
         default:               fail($sformatf("unknown test %s", name));
       endcase
     endtask

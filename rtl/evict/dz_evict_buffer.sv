@@ -49,7 +49,8 @@ module dz_evict_buffer #(
     // Line whose newly arriving snoops the snoop queue holds back
     output logic hold_valid_o,
     output logic [LineAddrBits-1:0] hold_line_o,
-    // AW
+    // AW, offered only while AC is closed
+    output logic ac_stall_o,
     output logic aw_valid_o,
     input logic aw_ready_i,
     output logic [IdxBits-1:0] aw_idx_o,
@@ -91,8 +92,7 @@ module dz_evict_buffer #(
   dz_state_e [Entries-1:0] state_q;
   dz_evict_op_e [Entries-1:0] op_q;
   logic [Entries-1:0] keep_q;
-  logic [Entries-1:0] committed_q;  // AWVALID raised
-  logic [Entries-1:0] aw_done_q;
+  logic [Entries-1:0] committed_q;  // AW taken by the ACE master
   logic [Entries-1:0] w_done_q;
   logic [Entries-1:0] err_q;
   logic [Entries-1:0] cancel_q;
@@ -119,14 +119,17 @@ module dz_evict_buffer #(
   // COMMIT
   logic [Entries-1:0] snoop_block;
   logic [Entries-1:0] aw_candidate;
-  logic [Entries-1:0] aw_grant;
   logic [IdxBits-1:0] aw_grant_idx;
   logic               aw_grant_valid;
   logic               aw_slot_free;
   logic               aw_load;
   logic               aw_fire;
   logic               aw_valid_q;
+  logic               aw_valid_d;
   logic [IdxBits-1:0] aw_idx_q;
+  logic               aw_go_q;
+  logic               aw_go_d;
+  logic               aw_drop;
 
   // AW also waits while a snoop to the line has no CR handshake yet. The snoop may have been
   // answered from this entry, or from the array copy that became this victim, and an earlier AW
@@ -144,7 +147,8 @@ module dz_evict_buffer #(
     end
     assign snoop_block[entry] = |{stage_match, queue_match};
     assign aw_candidate[entry] = live[entry] && !committed_q[entry] && !snoop_block[entry]
-                              && !(snp_valid_i && (snp_idx_i == IdxBits'(entry)));
+                              && !(snp_valid_i && (snp_idx_i == IdxBits'(entry)))
+                              && !(aw_valid_q && (aw_idx_q == IdxBits'(entry)));
   end
 
   // SNOOP HOLD
@@ -194,7 +198,19 @@ module dz_evict_buffer #(
   assign hold_valid_o = hold_live;
   assign hold_line_o  = line_q[hold_idx_q];
 
-  assign aw_slot_free = !aw_valid_q || aw_ready_i;
+  // An entry chosen into the AW register is not committed yet. It is offered to the ACE master
+  // only in go cycles, in which the snoop unit accepts no AC, and is withdrawn as soon as a
+  // snoop of its line is queued or in the pipe. The master's AW register adds a cycle, so a
+  // snoop accepted in the cycle of the handshake would otherwise come before AWVALID rises at
+  // the port. A go cycle that ends without a handshake is followed by one with AC open, so a
+  // stalled AW closes AC at most every other cycle.
+  assign aw_drop      = aw_valid_q && snoop_block[aw_idx_q];
+  assign aw_valid_o   = aw_valid_q && aw_go_q && !snoop_block[aw_idx_q];
+  assign aw_fire      = aw_valid_o && aw_ready_i;
+  assign aw_slot_free = !aw_valid_q || aw_fire || aw_drop;
+  assign aw_valid_d   = aw_slot_free ? aw_load : aw_valid_q;
+  assign aw_go_d      = aw_valid_d && !(aw_go_q && aw_valid_q && !aw_fire);
+  assign ac_stall_o   = aw_go_q;
 
   dz_rr_arb #(
       .N(Entries)
@@ -203,27 +219,27 @@ module dz_evict_buffer #(
       .rst_ni     (rst_ni),
       .req_i      (aw_candidate & {Entries{aw_slot_free}}),
       .hold_i     (1'b0),
-      .gnt_o      (aw_grant),
+      .gnt_o      (),
       .gnt_index_o(aw_grant_idx),
       .gnt_valid_o(aw_grant_valid)
   );
 
   assign aw_load = aw_grant_valid;
-  assign aw_fire = aw_valid_q && aw_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       aw_valid_q <= 1'b0;
       aw_idx_q   <= '0;
-    end else if (aw_slot_free) begin
-      aw_valid_q <= aw_load;
-      if (aw_load) begin
+      aw_go_q    <= 1'b0;
+    end else begin
+      aw_valid_q <= aw_valid_d;
+      aw_go_q    <= aw_go_d;
+      if (aw_slot_free && aw_load) begin
         aw_idx_q <= aw_grant_idx;
       end
     end
   end
 
-  assign aw_valid_o  = aw_valid_q;
   assign aw_idx_o    = aw_idx_q;
   assign aw_line_o   = line_q[aw_idx_q];
   assign aw_op_o     = op_q[aw_idx_q];
@@ -351,7 +367,6 @@ module dz_evict_buffer #(
         valid_q[entry]     <= 1'b0;
         retire_q[entry]    <= 1'b0;
         committed_q[entry] <= 1'b0;
-        aw_done_q[entry]   <= 1'b0;
         w_done_q[entry]    <= 1'b0;
         err_q[entry]       <= 1'b0;
         cancel_q[entry]    <= 1'b0;
@@ -365,7 +380,6 @@ module dz_evict_buffer #(
           wait_q[entry]      <= '0;
           retire_q[entry]    <= 1'b0;
           committed_q[entry] <= 1'b0;
-          aw_done_q[entry]   <= 1'b0;
           w_done_q[entry]    <= 1'b0;
           err_q[entry]       <= 1'b0;
           cancel_q[entry]    <= 1'b0;
@@ -402,11 +416,8 @@ module dz_evict_buffer #(
           end
 
           // Write progress
-          if (aw_load && aw_slot_free && aw_grant[entry]) begin
-            committed_q[entry] <= 1'b1;
-          end
           if (aw_fire && (aw_idx_q == Index)) begin
-            aw_done_q[entry] <= 1'b1;
+            committed_q[entry] <= 1'b1;
           end
           if (w_done && (w_idx == Index)) begin
             w_done_q[entry] <= 1'b1;
@@ -544,7 +555,7 @@ module dz_evict_buffer #(
   else $error("dz_evict_buffer: AW raised while a snoop to the line is in the pipe");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   aw_valid_o && !aw_ready_i |=> aw_valid_o && $stable(
+                   aw_valid_q && !aw_slot_free |=> aw_valid_q && $stable(
       aw_idx_o
   ) && $stable(
       aw_line_o
@@ -553,14 +564,21 @@ module dz_evict_buffer #(
   ) && $stable(
       aw_unique_o
   ))
-  else $error("dz_evict_buffer: AW changed before its handshake");
+  else $error("dz_evict_buffer: chosen AW changed before its handshake or withdrawal");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   aw_valid_o |-> live[aw_idx_o] && committed_q[aw_idx_o] && !aw_done_q[aw_idx_o])
-  else $error("dz_evict_buffer: AW for an entry that is not committed");
+                   aw_valid_q |-> live[aw_idx_q] && !committed_q[aw_idx_q])
+  else $error("dz_evict_buffer: AW chosen for an entry that is gone or committed");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) aw_valid_o |-> ac_stall_o)
+  else $error("dz_evict_buffer: AW offered in a cycle with AC open");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   w_valid_o |-> live[w_idx] && aw_done_q[w_idx] && !w_done_q[w_idx]
+                   snp_valid_i |-> !(aw_valid_q && (aw_idx_q == snp_idx_i)))
+  else $error("dz_evict_buffer: snoop update to the entry in the AW register");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   w_valid_o |-> live[w_idx] && committed_q[w_idx] && !w_done_q[w_idx]
                    && dz_evict_op_has_data(
       op_q[w_idx]
   ))
@@ -575,7 +593,7 @@ module dz_evict_buffer #(
   else $error("dz_evict_buffer: W changed before its handshake");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   b_valid_i |-> live[b_idx_i] && aw_done_q[b_idx_i]
+                   b_valid_i |-> live[b_idx_i] && committed_q[b_idx_i]
                    && (w_done_q[b_idx_i] || !dz_evict_op_has_data(
       op_q[b_idx_i]
   )))

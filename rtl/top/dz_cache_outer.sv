@@ -247,6 +247,7 @@ module dz_cache_outer #(
   );
 
   // EVICTION BUFFER
+  logic ev_ac_stall;
   logic ev_aw_valid;
   logic ev_aw_ready;
   logic [EvictBits-1:0] ev_aw_idx;
@@ -315,6 +316,7 @@ module dz_cache_outer #(
       .queue_snoop_line_i (queue_snoop_line),
       .hold_valid_o       (ev_hold_valid),
       .hold_line_o        (ev_hold_line),
+      .ac_stall_o         (ev_ac_stall),
       .aw_valid_o         (ev_aw_valid),
       .aw_ready_i         (ev_aw_ready),
       .aw_idx_o           (ev_aw_idx),
@@ -512,7 +514,11 @@ module dz_cache_outer #(
   logic               snp_cd_valid;
   outer_ace_cd_chan_t snp_cd;
   logic               snp_ac_ready;
+  logic               ac_ready;
   logic               snp_tlbm_valid;
+
+  // AC is closed in the cycles in which the eviction buffer may hand a write to the AW register
+  assign ac_ready = snp_ac_ready && !ev_ac_stall;
 
   dz_snoop_unit #(
       .Cfg      (Cfg),
@@ -523,7 +529,7 @@ module dz_cache_outer #(
   ) u_snoop (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .ac_valid_i      (ace_rsp_i.ac_valid),
+      .ac_valid_i      (ace_rsp_i.ac_valid && !ev_ac_stall),
       .ac_ready_o      (snp_ac_ready),
       .ac_i            (ace_rsp_i.ac),
       .cr_valid_o      (snp_cr_valid),
@@ -560,7 +566,7 @@ module dz_cache_outer #(
       .dvm_cmp_ready_i (dvm_cmp_ready)
   );
 
-  assign ac_push_o = ace_rsp_i.ac_valid && snp_ac_ready;
+  assign ac_push_o = ace_rsp_i.ac_valid && ac_ready;
   assign ac_hold_valid_o = ev_hold_valid;
   assign ac_hold_line_o = ev_hold_line;
   assign snp_open_line_o = snp_pend_line;
@@ -571,7 +577,7 @@ module dz_cache_outer #(
   // clock edge of a reset.
   always_comb begin
     ace_req_o          = master_req;
-    ace_req_o.ac_ready = snp_ac_ready;
+    ace_req_o.ac_ready = ac_ready;
     ace_req_o.cr_valid = snp_cr_valid;
     ace_req_o.cr       = snp_cr;
     ace_req_o.cd_valid = snp_cd_valid;

@@ -111,6 +111,7 @@ module dz_evict_buffer_formal #(
       .pipe_snoop_line_i (stage_line_q),
       .queue_snoop_valid_i(queue_valid_i),
       .queue_snoop_line_i (queue_lines),
+      .ac_stall_o        (),
       .aw_valid_o        (aw_valid),
       .aw_ready_i        (aw_ready_i),
       .aw_idx_o          (aw_idx),
@@ -175,7 +176,7 @@ module dz_evict_buffer_formal #(
 
   // REFERENCE PER ENTRY
   logic [Entries-1:0] occupied_q;  // allocated and not yet reported done
-  logic [Entries-1:0] raised_q;  // AW presented
+  logic [Entries-1:0] raised_q;  // AW taken
   logic [Entries-1:0] aw_taken_q;
   logic [Entries-1:0] w_taken_q;  // every W beat taken
   logic [Entries-1:0] b_taken_q;
@@ -202,10 +203,8 @@ module dz_evict_buffer_formal #(
       w_count_q  <= '0;
     end else begin
       for (int entry = 0; entry < Entries; entry++) begin
-        if (aw_valid && aw_idx == idx_t'(entry)) begin
-          raised_q[entry] <= 1'b1;
-        end
         if (aw_fire && aw_idx == idx_t'(entry)) begin
+          raised_q[entry]   <= 1'b1;
           aw_taken_q[entry] <= 1'b1;
           aw_op_q[entry]    <= aw_op;
         end
@@ -297,10 +296,6 @@ module dz_evict_buffer_formal #(
   // PREVIOUS CYCLE
   logic                      aw_valid_prev_q;
   logic                      aw_ready_prev_q;
-  idx_t                      aw_idx_prev_q;
-  line_t                     aw_line_prev_q;
-  dz_evict_op_e              aw_op_prev_q;
-  logic                      aw_unique_prev_q;
   logic                      b_prev_q;
   idx_t                      b_idx_prev_q;
   logic         [Stages-1:0] stage_valid_prev_q;
@@ -309,10 +304,6 @@ module dz_evict_buffer_formal #(
   always_ff @(posedge clk_i) begin
     aw_valid_prev_q    <= rst_ni && aw_valid;
     aw_ready_prev_q    <= aw_ready_i;
-    aw_idx_prev_q      <= aw_idx;
-    aw_line_prev_q     <= aw_line;
-    aw_op_prev_q       <= aw_op;
-    aw_unique_prev_q   <= aw_unique;
     b_prev_q           <= rst_ni && b_valid_i;
     b_idx_prev_q       <= b_idx_i;
     stage_valid_prev_q <= stage_valid_q;
@@ -320,11 +311,9 @@ module dz_evict_buffer_formal #(
   end
 
   // PROPERTIES
-  logic                 aw_new;
   logic [CountBits-1:0] occupied_count;
   logic                 stage_match_prev;
-
-  assign aw_new = aw_valid && !(aw_valid_prev_q && !aw_ready_prev_q);
+  logic                 stage_match_now;
 
   always_comb begin
     occupied_count = '0;
@@ -332,25 +321,27 @@ module dz_evict_buffer_formal #(
       occupied_count += CountBits'(occupied_q[entry]);
     end
     stage_match_prev = 1'b0;
+    stage_match_now  = 1'b0;
     for (int stage = 0; stage < Stages; stage++) begin
       if (stage_valid_prev_q[stage] && stage_line_prev_q[stage] == aw_line) begin
         stage_match_prev = 1'b1;
+      end
+      if (stage_valid_q[stage] && stage_line_q[stage] == aw_line) begin
+        stage_match_now = 1'b1;
       end
     end
   end
 
   always_comb begin
     if (!init_q) begin
-      // AW holds still until its handshake
+      // An offer that is not taken is withdrawn for a cycle, in which AC is open again
       if (aw_valid_prev_q && !aw_ready_prev_q) begin
-        aw_stable :
-        assert (aw_valid && aw_idx == aw_idx_prev_q && aw_line == aw_line_prev_q
-                            && aw_op == aw_op_prev_q && aw_unique == aw_unique_prev_q);
+        aw_offer_gap : assert (!aw_valid);
       end
 
-      // A new AW was decided in a cycle with no snoop to its line in stages 1 to 3
-      if (aw_new) begin
-        aw_not_under_snoop : assert (!stage_match_prev);
+      // An AW is offered with no snoop to its line in stages 1 to 3, in this cycle or the last
+      if (aw_valid) begin
+        aw_not_under_snoop : assert (!stage_match_prev && !stage_match_now);
         aw_of_entry :
         assert (int'(aw_idx) < Entries && occupied_q[aw_idx] && !raised_q[aw_idx]
                               && aw_line == line_q[aw_idx]);
@@ -418,8 +409,11 @@ module dz_evict_buffer_formal #(
       w_order_seq : assert (aw_count_q - w_count_q == w_owed_q);
       valid_matches : assert (u_dut.valid_q == (occupied_q & ~reported));
       indices_in_range : assert (int'(aw_idx) < Entries && int'(alloc_idx) < Entries);
-      aw_holds_committed :
-      assert (!aw_valid || (committed[aw_idx] && !aw_taken_q[aw_idx] && occupied_q[aw_idx]));
+      aw_register_open :
+      assert (!u_dut.aw_valid_q || (!committed[aw_idx] && !aw_taken_q[aw_idx]
+                                    && occupied_q[aw_idx] && u_dut.valid_q[aw_idx]
+                                    && !u_dut.retire_q[aw_idx]));
+      go_with_aw : assert (!u_dut.aw_go_q || u_dut.aw_valid_q);
     end
   end
 
@@ -446,10 +440,9 @@ module dz_evict_buffer_formal #(
     always_comb begin
       if (!init_q && occupied_q[entry]) begin
         line_matches : assert (ent_line[entry] == line_q[entry]);
-        aw_done_matches : assert (u_dut.aw_done_q[entry] == aw_taken_q[entry]);
         w_done_matches : assert (u_dut.w_done_q[entry] == w_taken_q[entry]);
-        committed_matches :
-        assert (committed[entry] == (raised_q[entry] || (aw_valid && aw_idx == idx_t'(entry))));
+        committed_matches : assert (committed[entry] == aw_taken_q[entry]);
+        raised_matches : assert (raised_q[entry] == aw_taken_q[entry]);
         if (aw_taken_q[entry]) begin
           aw_op_kept : assert (u_dut.op_q[entry] == aw_op_q[entry] && raised_q[entry]);
           if (dz_evict_op_has_data(aw_op_q[entry]) && !w_taken_q[entry]) begin
@@ -499,7 +492,8 @@ module dz_evict_buffer_formal #(
                                     && occupied_q[stage_idx_q[stage]]
                                     && u_dut.valid_q[stage_idx_q[stage]]
                                     && !committed[stage_idx_q[stage]]
-                                    && line_q[stage_idx_q[stage]] == stage_line_q[stage]);
+                                    && line_q[stage_idx_q[stage]] == stage_line_q[stage]
+                                    && !(u_dut.aw_valid_q && aw_idx == stage_idx_q[stage]));
       end
     end
   end

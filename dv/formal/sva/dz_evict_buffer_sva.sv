@@ -1,4 +1,4 @@
-// Bound checker of dz_evict_buffer: stable AW, no AW under a snoop, whole-line W, one free per B.
+// Bound checker of dz_evict_buffer: AW offered once clear of snoops, whole-line W, one free per B.
 module dz_evict_buffer_sva #(
     parameter  dz_pkg::dz_cfg_t Cfg        = dz_pkg::DzL1Default,
     localparam int unsigned     Entries    = Cfg.evict_entries,
@@ -51,11 +51,10 @@ module dz_evict_buffer_sva #(
 
   // REFERENCE
   logic [Entries-1:0] occupied_q;
-  logic [Entries-1:0] raised_q;
+  logic [Entries-1:0] raised_q;  // AW taken
   int                 w_owed_q;
   int                 w_beat_q;
   int                 occupied_count;
-  logic               aw_hold_q;
   int unsigned        w_order_q     [$];  // entries of AWs with data, W not yet done
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -64,11 +63,10 @@ module dz_evict_buffer_sva #(
       raised_q   <= '0;
       w_owed_q   <= 0;
       w_beat_q   <= 0;
-      aw_hold_q  <= 1'b0;
       w_order_q.delete();
     end else begin
       for (int entry = 0; entry < Entries; entry++) begin
-        if (aw_valid_o && aw_idx_o == IdxBits'(entry)) begin
+        if (aw_fire && aw_idx_o == IdxBits'(entry)) begin
           raised_q[entry] <= 1'b1;
         end
         if (done_valid_o && done_idx_o == IdxBits'(entry)) begin
@@ -85,7 +83,6 @@ module dz_evict_buffer_sva #(
       if (w_fire) begin
         w_beat_q <= w_last_o ? 0 : w_beat_q + 1;
       end
-      aw_hold_q <= aw_valid_o && !aw_ready_i;
       if (w_fire && w_last_o && w_order_q.size() != 0) begin
         void'(w_order_q.pop_front());
       end
@@ -107,34 +104,28 @@ module dz_evict_buffer_sva #(
   default disable iff (!rst_ni);
 
   // PROPERTIES
-  evict_aw_stable :
-  assert property (aw_valid_o && !aw_ready_i |=> aw_valid_o && $stable(
-      aw_idx_o
-  ) && $stable(
-      aw_line_o
-  ) && $stable(
-      aw_op_o
-  ) && $stable(
-      aw_unique_o
-  ))
-  else $error("dz_evict_buffer_sva: AW changed before its handshake");
+  // An offer not taken is followed by a cycle without one, in which AC is open again
+  evict_aw_offer_gap :
+  assert property (aw_valid_o && !aw_ready_i |=> !aw_valid_o)
+  else $error("dz_evict_buffer_sva: AW offered again right after an offer that was not taken");
 
-  // The commit decision is taken a cycle before AWVALID rises
+  // The entry was chosen in the previous cycle or earlier, each time clear of snoops
   for (genvar stage = 0; stage < PipeSnoops; stage++) begin : gen_stage
     evict_aw_not_under_snoop :
-    assert property (aw_valid_o && !aw_hold_q |-> !($past(
+    assert property (aw_valid_o |-> !(pipe_snoop_valid_i[stage] &&
+                                      pipe_snoop_line_i[stage] == aw_line_o) && !($past(
         pipe_snoop_valid_i[stage]
     ) && $past(
         pipe_snoop_line_i[stage]
     ) == aw_line_o))
     else
-      $error("dz_evict_buffer_sva: AW raised while a snoop in stage %0d held the line", stage + 1);
+      $error("dz_evict_buffer_sva: AW offered while a snoop in stage %0d held the line", stage + 1);
   end
 
   evict_aw_of_entry :
-  assert property (aw_valid_o && !aw_hold_q |-> occupied_q[aw_idx_o] && !raised_q[aw_idx_o]
+  assert property (aw_valid_o |-> occupied_q[aw_idx_o] && !raised_q[aw_idx_o]
                    && aw_line_o == ent_line_o[aw_idx_o])
-  else $error("dz_evict_buffer_sva: AW %0d raised twice or for a free entry", aw_idx_o);
+  else $error("dz_evict_buffer_sva: AW %0d offered twice or for a free entry", aw_idx_o);
 
   evict_snoop_before_aw :
   assert property (snp_valid_i |-> occupied_q[snp_idx_i] && !raised_q[snp_idx_i])

@@ -62,8 +62,10 @@ module tb_evict #(
   logic [QueueSnoops-1:0][LineAddrBits-1:0] queue_snoop_line;
   logic hold_valid;
   logic [LineAddrBits-1:0] hold_line;
+  logic ac_stall;
   logic aw_valid;
   logic aw_ready;
+  logic aw_offer_missed;  // an AW was offered and not taken in the previous cycle
   logic [IdxBits-1:0] aw_idx;
   logic [LineAddrBits-1:0] aw_line;
   dz_evict_op_e aw_op;
@@ -117,6 +119,7 @@ module tb_evict #(
       .queue_snoop_line_i (queue_snoop_line),
       .hold_valid_o       (hold_valid),
       .hold_line_o        (hold_line),
+      .ac_stall_o        (ac_stall),
       .aw_valid_o        (aw_valid),
       .aw_ready_i        (aw_ready),
       .aw_idx_o          (aw_idx),
@@ -341,6 +344,7 @@ module tb_evict #(
     for (int s = 0; s < Stages; s++) s_valid[s] = 1'b0;
     for (int q = 0; q < QueueSnoops; q++) q_valid[q] = 1'b0;
     w_order.delete();
+    aw_offer_missed = 1'b0;
     reset_done = 1'b1;
     $display("tb_evict build %0d: reset at cycle %0d with %0d entries in use", Build, cycle,
              in_flight);
@@ -463,6 +467,7 @@ module tb_evict #(
 
   // OBSERVATION OF THE CURRENT CYCLE
   task automatic check_and_update();
+    int aw_taken_idx = -1;
     // A held line belongs to an entry that has not raised AWVALID
     if (hold_valid) begin
       bit found = 1'b0;
@@ -509,26 +514,30 @@ module tb_evict #(
                        m_live[i] && m_keep[i]));
     end
 
-    // AW: the first cycle of a request commits the entry
+    // AW: an offer is made only with AC closed, and commits the entry when it is taken. Every
+    // offer, taken or not, comes with no snoop of its line in this cycle or the last.
     if (aw_valid) begin
       int idx = int'(aw_idx);
+      if (!ac_stall) fail("AW offered in a cycle with AC open");
+      if (aw_offer_missed) fail("AW offered again right after an offer that was not taken");
       if (!m_live[idx]) fail($sformatf("AW for entry %0d that holds no line", idx));
+      else if (m_committed[idx]) fail($sformatf("AW offered again for entry %0d", idx));
       else begin
-        if (!m_committed[idx]) begin
-          for (int s = 0; s < Stages; s++) begin
-            if (prev_stage_valid[s] && prev_stage_line[s] == m_line[idx])
-              fail($sformatf("AW raised for a line whose snoop was in stage %0d", s + 1));
-          end
-          for (int q = 0; q < QueueSnoops; q++) begin
-            if (prev_q_valid[q] && prev_q_line[q] == m_line[idx])
-              fail("AW raised for a line whose snoop had not had its CR taken");
-          end
-          m_committed[idx] = 1'b1;
+        for (int s = 0; s < Stages; s++) begin
+          if ((prev_stage_valid[s] && prev_stage_line[s] == m_line[idx]) ||
+              (s_valid[s] && s_line[s] == m_line[idx]))
+            fail($sformatf("AW offered for a line whose snoop was in stage %0d", s + 1));
+        end
+        for (int q = 0; q < QueueSnoops; q++) begin
+          if ((prev_q_valid[q] && prev_q_line[q] == m_line[idx]) ||
+              (q_valid[q] && q_line[q] == m_line[idx]))
+            fail("AW offered for a line whose snoop had not had its CR taken");
         end
         if (aw_line != m_line[idx]) fail("AW line");
         if (aw_op != m_op[idx]) fail($sformatf("AW op %0d, model %0d", aw_op, m_op[idx]));
         if (aw_unique != dz_state_unique(m_state[idx])) fail("AW unique");
         if (aw_ready) begin
+          aw_taken_idx = idx;
           m_aw_done[idx] = 1'b1;
           if (dz_evict_op_has_data(m_op[idx])) w_order.push_back(idx);
           writes++;
@@ -572,6 +581,10 @@ module tb_evict #(
         if (s_committed[0]) snoop_retries++;
       end
     end
+
+    // The entry taken in this cycle looks committed to lookups from the next cycle
+    if (aw_taken_idx >= 0) m_committed[aw_taken_idx] = 1'b1;
+    aw_offer_missed = aw_valid && !aw_ready;
 
     // B
     if (b_valid) begin

@@ -889,6 +889,107 @@
       final_check();
     endtask
 
+    // Snoops aimed at writes in flight and at SCs, under saturating core traffic with every B
+    // 20 cycles after the last W beat and W never stalled. A ReadShared follows the AW handshake
+    // of each WriteBack of cache 0 at once, and a ReadOnce follows each SC a swept 0 to 7 cycles
+    // after its request handshake.
+    bit aim_on;
+    int aim_writes;
+    int aim_scs;
+    int aim_next_cycle;
+
+    // The interconnect sends no snoop of a line between the first R beat of a read of it and its
+    // RACK, so an aimed snoop is sent only while cache 0 has no read of the line open
+    function bit read_open(addr_t line);
+      foreach (u_ic.gen_checker.u_checker.reads[0][i]) begin
+        if (u_ic.gen_checker.u_checker.reads[0][i].line == line) return 1'b1;
+      end
+      foreach (u_ic.gen_checker.u_checker.rack_due[0][i]) begin
+        if (u_ic.gen_checker.u_checker.rack_due[0][i].line == line) return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    task aim_snoops();
+      longint aw_cycle[addr_t];
+      int sc_delay;
+      sc_delay = 0;
+      while (aim_on) begin
+        @(posedge clk);
+        if (ace_rsp[0].ac_valid && ace_req[0].ac_ready &&
+            aw_cycle.exists(addr_t'(ace_rsp[0].ac.addr))) begin
+          if (longint'(cycle) - aw_cycle[addr_t'(ace_rsp[0].ac.addr)] == 1) begin
+            aim_next_cycle++;
+          end
+          aw_cycle.delete(addr_t'(ace_rsp[0].ac.addr));
+        end
+        if (ace_req[0].aw_valid && ace_rsp[0].aw_ready && ace_req[0].aw.snoop == AwSnoopWriteBack) begin
+          if (!read_open(addr_t'(ace_req[0].aw.addr))) begin
+            aw_cycle[addr_t'(ace_req[0].aw.addr)] = longint'(cycle);
+            u_ic.raw_snoop(0, ace_req[0].aw.addr, AcSnoopReadShared);
+            aim_writes++;
+          end
+        end
+        if (core_req[0].st_valid && core_rsp[0].st_ready && core_req[0].st.op == DZ_ST_SC) begin
+          automatic addr_t a = addr_t'(core_req[0].st.addr) & ~addr_t'(LineBytes - 1);
+          automatic int d = sc_delay;
+          sc_delay = (sc_delay + 1) % 8;
+          fork
+            begin
+              repeat (d) @(posedge clk);
+              if (!read_open(a)) begin
+                u_ic.raw_snoop(0, a[Cfg.pa_bits-1:0], AcSnoopReadOnce);
+                aim_scs++;
+              end
+            end
+          join_none
+        end
+      end
+    endtask
+
+    task t_snoop_busy_write();
+      u_ic.set_mode_fast();
+      u_ic.b_lat_min = 20;
+      u_ic.b_lat_max = 20;
+      make_pool(24, 4);
+      stats_clear();
+      foreach (pool[k]) begin
+        u_ic.add_phantom_addr(pool[k][Cfg.pa_bits-1:0]);
+      end
+      u_ic.set_phantom(30);
+      mix.load = 45;
+      mix.store = 40;
+      mix.amo = 4;
+      mix.lrsc = 10;
+      mix.cbo = 0;
+      mix.zero = 0;
+      mix.fence = 0;
+      mix.nc = 0;
+      mix.gap_pct = 0;
+      aim_writes = 0;
+      aim_scs = 0;
+      aim_next_cycle = 0;
+      aim_on = 1;
+      // The traffic runs in its own process, whose wait for its cores does not wait for the
+      // aiming loop
+      fork
+        begin
+          random_traffic(ops);
+          aim_on = 0;
+        end
+        aim_snoops();
+      join
+      u_ic.set_phantom(0);
+      wait_all_idle();
+      $display("snoops under traffic: %0d, %0d aimed at WriteBacks (%0d accepted one cycle after the AW), %0d at SCs, worst AC to CR %0d cycles",
+               stat_snoop_lat[0].size(), aim_writes, aim_next_cycle, aim_scs, worst_snoop(0));
+      if (aim_next_cycle == 0 || aim_scs == 0) begin
+        fail("no snoop met a WriteBack one cycle after its AW, or none met an SC");
+      end
+      measure("snoop_cr_latency_write_sc", real'(worst_snoop(0)), 32.0, 1'b0);
+      final_check();
+    endtask
+
     // One load and one store accepted per cycle, to different banks of lines held dirty
     task t_ldst_rate();
       addr_t x;
@@ -1526,6 +1627,7 @@
         "stream":               t_stream();
         "snoop_idle":           t_snoop_idle();
         "snoop_busy":           t_snoop_busy();
+        "snoop_busy_write":     t_snoop_busy_write();
         "ldst_rate":            t_ldst_rate();
         "copy_loop":            t_copy_loop();
         "copy_stride":          t_copy_stride();

@@ -34,6 +34,7 @@ module dz_amo_unit #(
     input logic smb_empty_i,
     input logic stores_done_i,  // every earlier store performed
     input logic older_load_i,  // an older load of the line waits in the replay queue
+    input logic snoop_hold_i,  // a snoop waits for an atomic to end, so none starts
     input logic store_error_i,  // a failure not yet reported by a fence or release atomic
     output logic store_error_take_o,
     output logic drain_all_o,
@@ -287,7 +288,8 @@ module dz_amo_unit #(
             state_q   <= StRespond;
           end else if (bypass_q && smb_empty_i && (stores_done_i || !rl_q)) begin
             state_q <= (kind_q == DZ_AT_SC) ? StBypass : StRespond;
-          end else if (!bypass_q && smb_empty_i && (stores_done_i || !rl_q) && !older_load_i) begin
+          end else if (!bypass_q && smb_empty_i && (stores_done_i || !rl_q) && !older_load_i &&
+                       !snoop_hold_i) begin
             state_q <= (kind_q == DZ_AT_SC) ? StWrite : StRead;
           end
         end
@@ -480,6 +482,7 @@ module dz_amo_unit #(
 
   assign ld_rsp_valid_o = (state_q == StRespond) && (kind_q == DZ_AT_LR);
   assign st_rsp_valid_o = (state_q == StRespond) && (kind_q != DZ_AT_LR);
+
 
   // ASSERTIONS
 `ifndef SYNTHESIS

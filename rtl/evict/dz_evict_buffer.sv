@@ -46,6 +46,7 @@ module dz_evict_buffer #(
     // Snoops from AC handshake until CR handshake
     input logic [QueueSnoops-1:0] queue_snoop_valid_i,
     input logic [QueueSnoops-1:0][LineAddrBits-1:0] queue_snoop_line_i,
+    input logic [QueueSnoops-1:0] queue_snoop_decided_i,  // answer known, CR turn awaited
     // Line whose newly arriving snoops the snoop queue holds back
     output logic hold_valid_o,
     output logic [LineAddrBits-1:0] hold_line_o,
@@ -118,6 +119,7 @@ module dz_evict_buffer #(
 
   // COMMIT
   logic [Entries-1:0] snoop_block;
+  logic [Entries-1:0] snoop_open;  // a blocking snoop of the line is not decided yet
   logic [Entries-1:0] aw_candidate;
   logic [IdxBits-1:0] aw_grant_idx;
   logic               aw_grant_valid;
@@ -130,6 +132,8 @@ module dz_evict_buffer #(
   logic               aw_go_q;
   logic               aw_go_d;
   logic               aw_drop;
+  logic               w_idle;  // no earlier write owes W beats
+  logic               w_idle_next;
 
   // AW also waits while a snoop to the line has no CR handshake yet. The snoop may have been
   // answered from this entry, or from the array copy that became this victim, and an earlier AW
@@ -146,12 +150,15 @@ module dz_evict_buffer #(
                               && (queue_snoop_line_i[slot] == line_q[entry]);
     end
     assign snoop_block[entry] = |{stage_match, queue_match};
+    assign snoop_open[entry] = |{stage_match, queue_match & ~queue_snoop_decided_i};
     assign aw_candidate[entry] = live[entry] && !committed_q[entry] && !snoop_block[entry]
                               && !(snp_valid_i && (snp_idx_i == IdxBits'(entry)))
                               && !(aw_valid_q && (aw_idx_q == IdxBits'(entry)));
   end
 
   // SNOOP HOLD
+  // Cycles in which the entry waits only for the CR turn of snoops already decided are not
+  // counted, because the snoops ahead of them in AC order set that wait, not this line.
   // An entry that snoops of its line have kept from AWVALID for HoldAfter cycles has the snoop
   // queue hold back every snoop of that line that arrives from then on, until the entry raises
   // AWVALID. Only the snoops queued before the hold then stand between the entry and its AW, so
@@ -198,6 +205,10 @@ module dz_evict_buffer #(
   assign hold_valid_o = hold_live;
   assign hold_line_o  = line_q[hold_idx_q];
 
+  // A write is offered only when the W beats of every earlier write have left, so its own
+  // beats follow its AW at once and its B, and the CR of a snoop waiting for that B, are not
+  // delayed by the beats of other writes.
+  //
   // An entry chosen into the AW register is not committed yet. It is offered to the ACE master
   // only in go cycles, in which the snoop unit accepts no AC, and is withdrawn as soon as a
   // snoop of its line is queued or in the pipe. The master's AW register adds a cycle, so a
@@ -205,11 +216,11 @@ module dz_evict_buffer #(
   // the port. A go cycle that ends without a handshake is followed by one with AC open, so a
   // stalled AW closes AC at most every other cycle.
   assign aw_drop      = aw_valid_q && snoop_block[aw_idx_q];
-  assign aw_valid_o   = aw_valid_q && aw_go_q && !snoop_block[aw_idx_q];
+  assign aw_valid_o   = aw_valid_q && aw_go_q && !snoop_block[aw_idx_q] && w_idle;
   assign aw_fire      = aw_valid_o && aw_ready_i;
   assign aw_slot_free = !aw_valid_q || aw_fire || aw_drop;
   assign aw_valid_d   = aw_slot_free ? aw_load : aw_valid_q;
-  assign aw_go_d      = aw_valid_d && !(aw_go_q && aw_valid_q && !aw_fire);
+  assign aw_go_d      = aw_valid_d && w_idle_next && !(aw_go_q && aw_valid_q && !aw_fire);
   assign ac_stall_o   = aw_go_q;
 
   dz_rr_arb #(
@@ -273,6 +284,11 @@ module dz_evict_buffer #(
 
   assign w_fire        = w_valid_o && w_ready_i;
   assign w_done        = w_fire && w_last_o;
+
+  // At most one write owes W beats, so the order FIFO is empty in the next cycle when its one
+  // write finishes and no write with data is taken
+  assign w_idle        = !w_order_valid;
+  assign w_idle_next   = (w_idle || w_done) && !(aw_fire && dz_evict_op_has_data(aw_op_o));
   assign w_line_data   = data_q[w_idx];
   assign w_line_poison = poison_q[w_idx];
   assign w_beat_poison = w_line_poison[w_beat_q*BeatPoisonBits+:BeatPoisonBits];
@@ -411,7 +427,7 @@ module dz_evict_buffer #(
             endcase
           end
 
-          if (!committed_q[entry] && snoop_block[entry] && (32'(wait_q[entry]) < HoldAfter)) begin
+          if (!committed_q[entry] && snoop_open[entry] && (32'(wait_q[entry]) < HoldAfter)) begin
             wait_q[entry] <= wait_q[entry] + 1'b1;
           end
 
@@ -495,6 +511,7 @@ module dz_evict_buffer #(
 
   assign alloc_idx_o  = free_idx_q;
   assign free_count_o = free_count_q;
+
 
   // ASSERTIONS
 `ifndef SYNTHESIS

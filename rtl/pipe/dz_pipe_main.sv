@@ -51,6 +51,12 @@ module dz_pipe_main #(
     output logic snp_rsp_retry_o,
     output logic [4:0] snp_rsp_cr_o,
     output logic [LineBits-1:0] snp_rsp_data_o,
+    output logic snp_rsp_park_o,  // CR held until the B of an eviction entry
+    output logic [EvictBits-1:0] snp_rsp_park_idx_o,
+    output logic snp_rsp_park_gen_o,
+    output logic snp_rsp_lock_o,  // retried until the atomic on the line is done
+    output logic snp_rsp_window_o,  // retried until the LR window ends
+    output logic [Cfg.evict_entries-1:0] ev_gen_o,
     output logic [2:0] pipe_snoop_valid_o,
     output logic [2:0][LineAddr-1:0] pipe_snoop_line_o,
     // Replayed loads that need an MSHR
@@ -322,6 +328,7 @@ module dz_pipe_main #(
     logic                rack;
     logic                resv_clear;
     logic                window_held;
+    logic                snp_lock;        // snoop retried once the atomic on its line is done
     logic                rsp_retry;
     dz_sr_kind_e         rsp_kind;
     logic [WaitBits-1:0] rsp_wait;
@@ -645,6 +652,11 @@ module dz_pipe_main #(
       .snp_rsp_retry_o    (snp_rsp_retry_o),
       .snp_rsp_cr_o       (snp_rsp_cr_o),
       .snp_rsp_data_o     (snp_rsp_data_o),
+      .snp_rsp_park_o     (snp_rsp_park_o),
+      .snp_rsp_park_idx_o (snp_rsp_park_idx_o),
+      .snp_rsp_park_gen_o (snp_rsp_park_gen_o),
+      .snp_rsp_lock_o     (snp_rsp_lock_o),
+      .snp_rsp_window_o   (snp_rsp_window_o),
       .rq_upd_valid_o     (rq_upd_valid_o),
       .rq_upd_idx_o       (rq_upd_idx_o),
       .rq_upd_cond_o      (rq_upd_cond_o),
@@ -680,5 +692,7 @@ module dz_pipe_main #(
       .err_addr_o         (err_addr_o),
       .err_syndrome_o     (err_syndrome_o)
   );
+
+  assign ev_gen_o = ev_gen;
 
 endmodule

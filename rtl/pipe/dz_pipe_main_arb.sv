@@ -304,7 +304,9 @@ module dz_pipe_main_arb #(
       s0_op.line  = snp_line_i;
       s0_op.idx   = IdxBits'(snp_slot_i);
       s0_op.snoop = snp_type_i;
-    end else if (rq_ok) begin
+    end else if (rq_ok && !(at_ok && at_write_i)) begin
+      // The write half of an atomic ends the lock that snoops of its line wait for, so it goes
+      // ahead of replays
       rq_ready_o = 1'b1;
       s0_op.op   = DZ_MP_LOAD;
       s0_op.line = rq_line_i;
@@ -389,6 +391,7 @@ module dz_pipe_main_arb #(
   assign pipe_snoop_line_o = {s3_op_q.line, s2_op_q.line, s1_op_q.line};
 
   assign busy_o = s1_valid_q || s2_valid_q || s3_valid_q;
+
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -129,6 +129,11 @@ module dz_pipe_main_commit #(
     output logic snp_rsp_retry_o,
     output logic [4:0] snp_rsp_cr_o,
     output logic [LineBits-1:0] snp_rsp_data_o,
+    output logic snp_rsp_park_o,  // CR held until the B of an eviction entry
+    output logic [EvictBits-1:0] snp_rsp_park_idx_o,
+    output logic snp_rsp_park_gen_o,
+    output logic snp_rsp_lock_o,  // retried until the atomic on the line is done
+    output logic snp_rsp_window_o,  // retried until the LR window ends
     // Replayed load result
     output logic rq_upd_valid_o,
     output logic [RqBits-1:0] rq_upd_idx_o,
@@ -461,6 +466,11 @@ module dz_pipe_main_commit #(
   assign snp_rsp_slot_o  = SlotBits'(s3_op_i.idx);
   assign snp_rsp_retry_o = s3_dec_q.rsp_retry;
   assign snp_rsp_data_o  = s3_dec_q.snp_from_evict ? ev_snp_data_i : s3_rd_line;
+  assign snp_rsp_park_o     = s3_snp && (s3_kind == DZ_SR_EVICT);
+  assign snp_rsp_park_idx_o = EvictBits'(s3_wait);
+  assign snp_rsp_park_gen_o = s3_wait_gen;
+  assign snp_rsp_lock_o     = s3_dec_q.snp_lock;
+  assign snp_rsp_window_o   = s3_dec_q.window_held;
 
   always_comb begin
     snp_rsp_cr_o = s3_dec_q.snp_cr;

@@ -343,6 +343,22 @@ module dz_pipe_main_decide #(
 
   assign s2_snp_keep = s2_snp_cr[CrPassDirty] && (s2_snp_state != DZ_STATE_I);
 
+  // A line whose WriteClean has raised AWVALID cannot be written before the line is clean, so a
+  // snoop acts on it at once as on the clean state that the B will leave
+  dz_state_e s2_clean_state;
+  logic [4:0] s2_cln_cr;
+  dz_state_e s2_cln_state;
+
+  assign s2_clean_state = (s2_hit_state == DZ_STATE_UD) ? DZ_STATE_UC :
+                          (s2_hit_state == DZ_STATE_SD) ? DZ_STATE_SC : s2_hit_state;
+
+  dz_pipe_snoop_resp u_snoop_clean (
+      .snoop_i(s2_op_i.snoop),
+      .state_i(s2_clean_state),
+      .cr_o   (s2_cln_cr),
+      .state_o(s2_cln_state)
+  );
+
   dz_pipe_snoop_resp u_snoop_evict (
       .snoop_i(s2_op_i.snoop),
       .state_i(s2_ev_state_q),
@@ -618,9 +634,7 @@ module dz_pipe_main_decide #(
 
       DZ_MP_SNOOP: begin
         s2_dec.snp_cr = s2_snp_cr;
-        if (s2_clean_pend) begin
-          s2_dec.rsp_retry = 1'b1;
-        end else if (s2_ev_hit_q && s2_hit && !s2_ev_committed_q) begin
+        if (s2_ev_hit_q && s2_hit && !s2_ev_committed_q) begin
           // The array copy of a WriteClean line is the owner: answer from it and cancel the write
           s2_dec.ev_snp = 1'b1;
           s2_dec.ev_snp_cmd = DZ_EVICT_SNP_CANCEL;
@@ -632,30 +646,50 @@ module dz_pipe_main_decide #(
           s2_dec.data_banks = '1;
           s2_dec.resv_clear = resv_valid_i && (resv_line_i == s2_op_i.line) &&
               !dz_state_unique(s2_snp_state);
-        end else if (s2_ev_hit_q) begin
-          if (s2_ev_committed_q) begin
-            s2_dec.rsp_retry = 1'b1;
-          end else begin
-            s2_dec.snp_cr         = s2_ev_cr;
-            s2_dec.snp_from_evict = 1'b1;
-            if (s2_ev_next == DZ_STATE_I) begin
-              s2_dec.ev_snp     = 1'b1;
-              s2_dec.ev_snp_cmd = DZ_EVICT_SNP_CANCEL;
-            end else if (dz_state_dirty(s2_ev_state_q) && !dz_state_dirty(s2_ev_next)) begin
-              s2_dec.ev_snp = 1'b1;
-              s2_dec.ev_snp_cmd = dz_state_unique(s2_ev_next) ? DZ_EVICT_SNP_TO_CLEAN :
-                  DZ_EVICT_SNP_TO_SHARED_CLEAN;
-            end else if (dz_state_unique(s2_ev_state_q) && !dz_state_unique(s2_ev_next)) begin
-              s2_dec.ev_snp     = 1'b1;
-              s2_dec.ev_snp_cmd = DZ_EVICT_SNP_TO_SHARED;
-            end
+        end else if (s2_ev_hit_q && !s2_ev_committed_q) begin
+          s2_dec.snp_cr         = s2_ev_cr;
+          s2_dec.snp_from_evict = 1'b1;
+          if (s2_ev_next == DZ_STATE_I) begin
+            s2_dec.ev_snp     = 1'b1;
+            s2_dec.ev_snp_cmd = DZ_EVICT_SNP_CANCEL;
+          end else if (dz_state_dirty(s2_ev_state_q) && !dz_state_dirty(s2_ev_next)) begin
+            s2_dec.ev_snp = 1'b1;
+            s2_dec.ev_snp_cmd = dz_state_unique(s2_ev_next) ? DZ_EVICT_SNP_TO_CLEAN :
+                DZ_EVICT_SNP_TO_SHARED_CLEAN;
+          end else if (dz_state_unique(s2_ev_state_q) && !dz_state_unique(s2_ev_next)) begin
+            s2_dec.ev_snp     = 1'b1;
+            s2_dec.ev_snp_cmd = DZ_EVICT_SNP_TO_SHARED;
           end
-        end else if (s2_rack_hit_q || s2_locked ||
+        end else if (s2_rack_hit_q ||
                      (s2_mshr_hit_q && (mshr_ent_phase_i[s2_mshr_idx_q] >= DZ_MSHR_FIRST_BEAT))) begin
           s2_dec.rsp_retry = 1'b1;
+        end else if (s2_locked) begin
+          s2_dec.rsp_retry = 1'b1;
+          s2_dec.snp_lock  = 1'b1;
         end else if (s2_windowed && s2_hit) begin
           s2_dec.rsp_retry   = 1'b1;
           s2_dec.window_held = 1'b1;
+        end else if (s2_hit && (s2_ev_hit_q || s2_clean_pend)) begin
+          // WriteClean in flight or its clean state still to be written: act on the clean state.
+          // A committed entry holds the CR until its B.
+          s2_dec.snp_cr = s2_cln_cr;
+          s2_dec.tag_wr = (s2_cln_state != s2_hit_state);
+          s2_dec.tag_mask = Ways'(1) << s2_hit_way;
+          s2_dec.tag_state = s2_cln_state;
+          s2_dec.data_rd = s2_cln_cr[CrDataTransfer];
+          s2_dec.data_banks = '1;
+          s2_dec.resv_clear = resv_valid_i && (resv_line_i == s2_op_i.line) &&
+              !dz_state_unique(s2_cln_state);
+          if (s2_ev_hit_q) begin
+            s2_dec.rsp_kind = DZ_SR_EVICT;
+            s2_dec.rsp_wait = WaitBits'(s2_ev_idx_q);
+          end
+        end else if (s2_ev_hit_q) begin
+          // WriteBack or Evict with AWVALID raised: the line is Invalid here once its B arrives,
+          // because a miss to it waits for the entry, so the CR is known and held until the B
+          s2_dec.snp_cr   = '0;
+          s2_dec.rsp_kind = DZ_SR_EVICT;
+          s2_dec.rsp_wait = WaitBits'(s2_ev_idx_q);
         end else if (s2_hit) begin
           s2_dec.snp_keep = s2_snp_keep;
           s2_dec.tag_wr = (s2_snp_state != s2_hit_state);
@@ -936,6 +970,12 @@ module dz_pipe_main_decide #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    s2_valid_i && s2_dec.ev_alloc |-> (s2_claim == '1) && (s2_dec.data_skip == '0))
   else $error("dz_pipe_main_decide: victim moved from a pass that did not claim every bank");
+
+  // A snoop acts on a line under a WriteClean as on its clean state, which holds only while no
+  // write of the line lands before the clean state is written
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   s2_valid_i && s2_dec.data_wr && s2_hit |-> !s2_ev_hit_q && !s2_clean_pend)
+  else $error("dz_pipe_main_decide: data written to a line whose WriteClean is not yet clean");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    smb_inst_hit_i |-> s2_valid_i && (s2_op_i.op == DZ_MP_INSTALL) &&

@@ -5,8 +5,10 @@ module dz_snoop_unit #(
     parameter  type             cr_chan_t = logic,
     parameter  type             cd_chan_t = logic,
     parameter  type             dvm_msg_t = logic,
-    parameter  int unsigned     MaxLines  = 3,
+    parameter  int unsigned     MaxLines  = 32,
     localparam int unsigned     Slots     = Cfg.snoop_entries,
+    localparam int unsigned     Evicts    = Cfg.evict_entries,
+    localparam int unsigned     EvictBits = dz_pkg::dz_log2(Cfg.evict_entries),
     localparam int unsigned     SlotBits  = dz_pkg::dz_log2(Cfg.snoop_entries),
     localparam int unsigned     LineBits  = dz_pkg::dz_line_addr_bits(Cfg),
     localparam int unsigned     DataBits  = dz_pkg::dz_line_bits(Cfg)
@@ -35,8 +37,23 @@ module dz_snoop_unit #(
     input  logic                    rsp_retry_i,
     input  logic     [         4:0] rsp_cr_i,
     input  logic     [DataBits-1:0] rsp_data_i,
+    input  logic                    rsp_park_i,  // CR decided, sent after the B of an eviction entry
+    input  logic    [EvictBits-1:0] rsp_park_idx_i,
+    input  logic                    rsp_park_gen_i,
+    input  logic                    rsp_lock_i,  // retry once the atomic on the line is done
+    input  logic                    rsp_window_i,  // retry once the LR window of the line ends
+    // Events that release waiting slots
+    input  logic    [   Evicts-1:0] ev_gen_i,
+    input  logic                    ev_b_valid_i,
+    input  logic    [EvictBits-1:0] ev_b_idx_i,
+    input  logic                    lock_valid_i,
+    input  logic     [LineBits-1:0] lock_line_i,
+    input  logic                    window_valid_i,
+    input  logic     [LineBits-1:0] window_line_i,
+    output logic                    atomic_hold_o,  // a snoop waits for an atomic or its retry
     // Snoops in flight
     output logic     [   Slots-1:0] pend_valid_o,
+    output logic     [   Slots-1:0] pend_decided_o,  // answer known, only its CR turn awaited
     output logic     [LineBits-1:0] pend_line_o     [Slots],
     output logic                    cr_pend_valid_o,  // CR of a line snoop not yet taken
     output logic     [LineBits-1:0] cr_pend_line_o,
@@ -71,21 +88,26 @@ module dz_snoop_unit #(
   localparam int unsigned SyncLimit = 4;  // DVM Syncs forwarded and not yet completed
   localparam int unsigned SyncBits = $clog2(SyncLimit + 1);
 
-  // Line buffers for CD: the line on CD, one answered behind it and one in the main pipe keep
-  // CD busy with back-to-back lines. A slot takes a buffer when it goes to the main pipe. An L2
-  // snoop holds its buffer across the probes of its L1s, so three buffers would hold back later
-  // snoops for a probe round trip each, and the L2 keeps one per slot. The proofs set MaxLines
-  // below three to have fewer buffers than slots at a size they can afford.
+  // Line buffers for CD. A slot takes a buffer when it goes to the main pipe. An L2 snoop holds
+  // its buffer across the probes of its L1s, and an L1 answer parked until the B of a WriteClean
+  // holds it until that B, so fewer buffers than slots would hold back later snoops for that
+  // long, and both variants keep one per slot. The proofs set MaxLines below the slot count to
+  // cover the buffer reservation at a size they can afford.
   localparam int unsigned Lines = ((Cfg.variant == DZ_VARIANT_L2) || (Slots < MaxLines)) ? Slots
                                                                                          : MaxLines;
   localparam int unsigned LineIdxBits = dz_log2(Lines);
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     SLOT_WAIT,    // ready to go to the main pipe
     SLOT_ISSUED,  // in the request register or the main pipe
     SLOT_RETRY,   // answered with retry, waiting to be sent again
-    SLOT_DONE     // answer stored, waiting for its turn on CR
+    SLOT_DONE,    // answer stored, waiting for its turn on CR
+    SLOT_PARK,    // answer stored, waiting for the B of an eviction entry
+    SLOT_LOCKED   // answered with retry, waiting for an atomic or an LR window to end
   } slot_state_e;
+
+  // L1 snoops of one line are decided in AC order
+  localparam bit LineOrder = Cfg.variant != DZ_VARIANT_L2;
 
   typedef logic [SlotBits-1:0] slot_t;
   typedef logic [AddrBits-1:0] addr_t;
@@ -116,6 +138,13 @@ module dz_snoop_unit #(
   logic [Slots-1:0] slot_holds_q;  // owns a line buffer
   logic [Slots-1:0] slot_held_q;  // arrived while its line was held, not sent since
   logic [LineIdxBits-1:0] slot_line_q[Slots];
+  logic [EvictBits-1:0] slot_ev_idx_q[Slots];  // parked: entry and generation
+  logic [Slots-1:0] slot_ev_gen_q;
+  logic [Slots-1:0] slot_window_q;  // locked: waits for the LR window, not the atomic
+  logic [Slots-1:0] slot_atomic_q;  // met an atomic or a window and has not been decided since
+  logic [Slots-1:0] slot_open;  // line snoop not answered
+  logic [Slots-1:0] slot_undecided;  // line snoop whose answer is not known yet
+  logic [Slots-1:0] slot_older_q[Slots];  // older open snoops of its line
   slot_t wr_ptr_q;
   slot_t rd_ptr_q;
   logic [CountBits-1:0] count_q;
@@ -186,6 +215,7 @@ module dz_snoop_unit #(
     for (int unsigned slot = 0; slot < Slots; slot++) begin
       waiting[slot] = slot_valid_q[slot] && !slot_dvm_q[slot] && !slot_held_q[slot]
           && (slot_state_q[slot] == SLOT_WAIT)
+          && !(LineOrder && ((slot_older_q[slot] & slot_undecided) != '0))
           && (((slot_t'(slot) == rd_ptr_q) || (slot_t'(slot) == second_slot)) ? one_free
                                                                               : younger_fits);
       at_or_after_head[slot] = slot >= int'(rd_ptr_q);
@@ -238,15 +268,41 @@ module dz_snoop_unit #(
   assign req_line_o  = slot_addr_q[req_slot_q][AddrBits-1:OffsetBits];
   assign req_snoop_o = slot_snoop_q[req_slot_q];
 
+  // WAKE-UP EVENTS
+  // A parked slot is released by the B of its entry, or, when that B came between the lookup
+  // and the park, by the entry's generation bit, which flips when the completion is reported.
+  // The index can be taken again from the report on, but its next completion needs a new AW,
+  // so the bit cannot flip back before the slot is parked.
+  logic [Slots-1:0] park_release;
+  logic             rsp_released;
+  logic [Slots-1:0] lock_over;
+
+  assign rsp_released = (ev_gen_i[rsp_park_idx_i] != rsp_park_gen_i) ||
+                        (ev_b_valid_i && (ev_b_idx_i == rsp_park_idx_i));
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < Slots; slot++) begin
+      park_release[slot] = (ev_gen_i[slot_ev_idx_q[slot]] != slot_ev_gen_q[slot]) ||
+                           (ev_b_valid_i && (ev_b_idx_i == slot_ev_idx_q[slot]));
+      lock_over[slot] = slot_window_q[slot] ?
+          !(window_valid_i && (window_line_i == slot_addr_q[slot][AddrBits-1:OffsetBits])) :
+          !(lock_valid_i && (lock_line_i == slot_addr_q[slot][AddrBits-1:OffsetBits]));
+    end
+  end
+
   // SLOT UPDATES
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      slot_valid_q <= '0;
-      slot_dvm_q   <= '0;
-      slot_held_q  <= '0;
+      slot_valid_q  <= '0;
+      slot_dvm_q    <= '0;
+      slot_held_q   <= '0;
+      slot_ev_gen_q <= '0;
+      slot_window_q <= '0;
+      slot_atomic_q <= '0;
       for (int unsigned slot = 0; slot < Slots; slot++) begin
-        slot_state_q[slot] <= SLOT_WAIT;
-        slot_retry_q[slot] <= '0;
+        slot_state_q[slot]  <= SLOT_WAIT;
+        slot_retry_q[slot]  <= '0;
+        slot_ev_idx_q[slot] <= '0;
       end
     end else begin
       for (int unsigned slot = 0; slot < Slots; slot++) begin
@@ -257,13 +313,27 @@ module dz_snoop_unit #(
             slot_retry_q[slot] <= slot_retry_q[slot] - 1'b1;
           end
         end
+        if ((slot_state_q[slot] == SLOT_PARK) && park_release[slot]) begin
+          slot_state_q[slot] <= SLOT_DONE;
+        end
+        if ((slot_state_q[slot] == SLOT_LOCKED) && lock_over[slot]) begin
+          slot_state_q[slot] <= SLOT_WAIT;
+        end
         if (req_load && pick_valid && (pick_slot == slot_t'(slot))) begin
           slot_state_q[slot] <= SLOT_ISSUED;
         end
         if (rsp_valid_i && (rsp_slot_i == slot_t'(slot))) begin
-          if (rsp_retry_i) begin
+          slot_atomic_q[slot] <= rsp_retry_i && (rsp_lock_i || rsp_window_i);
+          slot_window_q[slot] <= rsp_window_i;
+          slot_ev_idx_q[slot] <= rsp_park_idx_i;
+          slot_ev_gen_q[slot] <= rsp_park_gen_i;
+          if (rsp_retry_i && (rsp_lock_i || rsp_window_i)) begin
+            slot_state_q[slot] <= SLOT_LOCKED;
+          end else if (rsp_retry_i) begin
             slot_state_q[slot] <= SLOT_RETRY;
             slot_retry_q[slot] <= 2'(RetryDelay - 1);
+          end else if (rsp_park_i && !rsp_released) begin
+            slot_state_q[slot] <= SLOT_PARK;
           end else begin
             slot_state_q[slot] <= SLOT_DONE;
           end
@@ -278,6 +348,7 @@ module dz_snoop_unit #(
           slot_valid_q[slot] <= 1'b1;
           slot_dvm_q[slot]   <= (ac_i.snoop == AcSnoopDvmMessage) || (ac_i.snoop == AcSnoopDvmComplete);
           slot_state_q[slot] <= SLOT_WAIT;
+          slot_atomic_q[slot] <= 1'b0;
           slot_held_q[slot]  <= hold_valid_i && (ac_i.addr[AddrBits-1:OffsetBits] == hold_line_i);
         end
       end
@@ -352,20 +423,37 @@ module dz_snoop_unit #(
       pend_valid_o[slot] = slot_valid_q[slot] && !slot_dvm_q[slot];
       pend_line_o[slot]  = slot_addr_q[slot][AddrBits-1:OffsetBits];
       pend_held_o[slot]  = slot_valid_q[slot] && slot_held_q[slot];
+      pend_decided_o[slot] = slot_valid_q[slot] && ((slot_state_q[slot] == SLOT_DONE) ||
+                                                    (slot_state_q[slot] == SLOT_PARK));
     end
   end
+
+  // ATOMICS HOLD
+  // While a snoop waits for an atomic of its line, or has been released by the end of one or of
+  // an LR window and is not decided yet, the atomics unit starts no new atomic. Otherwise the
+  // next AMO or SC of the line could lock it again before the snoop reaches stage 2, without
+  // bound. A snoop waiting inside an LR window does not hold atomics, so the SC can complete.
+  logic [Slots-1:0] atomic_wait;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < Slots; slot++) begin
+      atomic_wait[slot] = slot_valid_q[slot] && slot_atomic_q[slot] &&
+          !((slot_state_q[slot] == SLOT_LOCKED) && slot_window_q[slot]);
+    end
+  end
+
+  assign atomic_hold_o = atomic_wait != '0;
 
   // SNOOPS OF ONE LINE
   // A slot records at its AC handshake which older slots of its line are still open, and a bit
   // drops once that slot has its answer. Only the new slot's line is compared.
-  logic [Slots-1:0] slot_open;
   logic [Slots-1:0] ac_same_open;
-  logic [Slots-1:0] slot_older_q[Slots];
 
   always_comb begin
     for (int unsigned slot = 0; slot < Slots; slot++) begin
       slot_open[slot] = slot_valid_q[slot] && !slot_dvm_q[slot] &&
           (slot_state_q[slot] != SLOT_DONE);
+      slot_undecided[slot] = slot_open[slot] && (slot_state_q[slot] != SLOT_PARK);
       ac_same_open[slot] = slot_open[slot] &&
           (slot_addr_q[slot][AddrBits-1:OffsetBits] == ac_i.addr[AddrBits-1:OffsetBits]);
       pend_open_o[slot] = slot_open[slot];
@@ -573,6 +661,7 @@ module dz_snoop_unit #(
   // UNUSED INPUTS
   logic unused;
   assign unused = ^{ac_i.prot};
+
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -165,7 +165,19 @@ module dz_cache_outer #(
     input logic [SlotBits-1:0] snp_rsp_slot_i,
     input logic snp_rsp_retry_i,
     input logic [4:0] snp_rsp_cr_i,
-    input logic [LineBits-1:0] snp_rsp_data_i
+    input logic [LineBits-1:0] snp_rsp_data_i,
+    input logic snp_rsp_park_i,
+    input logic [EvictBits-1:0] snp_rsp_park_idx_i,
+    input logic snp_rsp_park_gen_i,
+    input logic snp_rsp_lock_i,
+    input logic snp_rsp_window_i,
+    // Events that release snoops waiting in the queue
+    input logic [Evicts-1:0] ev_gen_i,
+    input logic lock_valid_i,
+    input logic [LineAddr-1:0] lock_line_i,
+    input logic window_valid_i,
+    input logic [LineAddr-1:0] window_line_i,
+    output logic snp_atomic_hold_o
 );
 
   `DZ_TYPEDEF_ALL(outer, Cfg)
@@ -266,6 +278,8 @@ module dz_cache_outer #(
   logic snp_cr_pend_valid;
   logic [LineAddr-1:0] snp_cr_pend_line;
   logic [Cfg.snoop_entries-1:0] snp_pend_held;
+  logic [Cfg.snoop_entries-1:0] snp_pend_decided;
+  logic [Cfg.snoop_entries:0] queue_snoop_decided;
   logic ev_hold_valid;
   logic [LineAddr-1:0] ev_hold_line;
   logic [Cfg.snoop_entries:0] queue_snoop_valid;
@@ -280,6 +294,7 @@ module dz_cache_outer #(
     end
     queue_snoop_valid[Cfg.snoop_entries] = snp_cr_pend_valid;
     queue_snoop_line[Cfg.snoop_entries]  = snp_cr_pend_line;
+    queue_snoop_decided = {1'b1, snp_pend_decided};
   end
 
   dz_evict_buffer #(
@@ -314,6 +329,7 @@ module dz_cache_outer #(
       .pipe_snoop_line_i  (pipe_snoop_line_i),
       .queue_snoop_valid_i(queue_snoop_valid),
       .queue_snoop_line_i (queue_snoop_line),
+      .queue_snoop_decided_i(queue_snoop_decided),
       .hold_valid_o       (ev_hold_valid),
       .hold_line_o        (ev_hold_line),
       .ac_stall_o         (ev_ac_stall),
@@ -548,7 +564,21 @@ module dz_cache_outer #(
       .rsp_retry_i     (snp_rsp_retry_i),
       .rsp_cr_i        (snp_rsp_cr_i),
       .rsp_data_i      (snp_rsp_data_i),
+      .rsp_park_i      (snp_rsp_park_i),
+      .rsp_park_idx_i  (snp_rsp_park_idx_i),
+      .rsp_park_gen_i  (snp_rsp_park_gen_i),
+      .rsp_lock_i      (snp_rsp_lock_i),
+      .rsp_window_i    (snp_rsp_window_i),
+      .ev_gen_i        (ev_gen_i),
+      .ev_b_valid_i    (ev_b_valid),
+      .ev_b_idx_i      (ev_b_idx),
+      .lock_valid_i    (lock_valid_i),
+      .lock_line_i     (lock_line_i),
+      .window_valid_i  (window_valid_i),
+      .window_line_i   (window_line_i),
+      .atomic_hold_o   (snp_atomic_hold_o),
       .pend_valid_o    (snp_pend_valid),
+      .pend_decided_o  (snp_pend_decided),
       .pend_line_o     (snp_pend_line),
       .cr_pend_valid_o (snp_cr_pend_valid),
       .cr_pend_line_o  (snp_cr_pend_line),

@@ -584,6 +584,17 @@ module dz_l1_cache #(
   logic                                                              snp_rsp_retry;
   logic                        [                  4:0]               snp_rsp_cr;
   logic                        [         LineBits-1:0]               snp_rsp_data;
+  logic                                                              snp_rsp_park;
+  logic                        [        EvictBits-1:0]               snp_rsp_park_idx;
+  logic                                                              snp_rsp_park_gen;
+  logic                                                              snp_rsp_lock;
+  logic                                                              snp_rsp_window;
+  logic                        [Cfg.evict_entries-1:0]               ev_gen;
+  logic                                                              snp_atomic_hold;
+  logic                                                              lock_valid;
+  logic                        [         LineAddr-1:0]               lock_line;
+  logic                                                              window_valid;
+  logic                        [         LineAddr-1:0]               window_line;
 
   dz_cache_outer #(
       .Cfg         (Cfg),
@@ -716,7 +727,18 @@ module dz_l1_cache #(
       .snp_rsp_slot_i     (snp_rsp_slot),
       .snp_rsp_retry_i    (snp_rsp_retry),
       .snp_rsp_cr_i       (snp_rsp_cr),
-      .snp_rsp_data_i     (snp_rsp_data)
+      .snp_rsp_data_i     (snp_rsp_data),
+      .snp_rsp_park_i     (snp_rsp_park),
+      .snp_rsp_park_idx_i (snp_rsp_park_idx),
+      .snp_rsp_park_gen_i (snp_rsp_park_gen),
+      .snp_rsp_lock_i     (snp_rsp_lock),
+      .snp_rsp_window_i   (snp_rsp_window),
+      .ev_gen_i           (ev_gen),
+      .lock_valid_i       (lock_valid),
+      .lock_line_i        (lock_line),
+      .window_valid_i     (window_valid),
+      .window_line_i      (window_line),
+      .snp_atomic_hold_o  (snp_atomic_hold)
   );
 
   logic store_mshr_pending;
@@ -768,7 +790,6 @@ module dz_l1_cache #(
   logic [PaBits-$clog2(WordBytes)-1:0] rq_lp_lk_word;
   logic                 rq_lp_lk_hit;
   logic                 rq_at_hit;
-  logic [ LineAddr-1:0] lock_line;
   logic                 rq_mp_valid;
   logic                 rq_mp_ready;
   logic [   RqBits-1:0] rq_mp_idx;
@@ -1037,9 +1058,6 @@ module dz_l1_cache #(
   logic                        resv_valid;
   logic        [ LineAddr-1:0] resv_line;
   logic                        resv_clear;
-  logic                        lock_valid;
-  logic                        window_valid;
-  logic        [ LineAddr-1:0] window_line;
   logic                        window_held;
   logic                        stores_done;
   logic                        store_error_open;
@@ -1067,6 +1085,7 @@ module dz_l1_cache #(
       .smb_empty_i      (smb_empty),
       .stores_done_i    (stores_done),
       .older_load_i     (rq_at_hit),
+      .snoop_hold_i     (snp_atomic_hold),
       .store_error_i    (store_error_open),
       .store_error_take_o(store_error_take),
       .drain_all_o      (at_drain_all),
@@ -1301,6 +1320,12 @@ module dz_l1_cache #(
       .snp_rsp_retry_o    (snp_rsp_retry),
       .snp_rsp_cr_o       (snp_rsp_cr),
       .snp_rsp_data_o     (snp_rsp_data),
+      .snp_rsp_park_o     (snp_rsp_park),
+      .snp_rsp_park_idx_o (snp_rsp_park_idx),
+      .snp_rsp_park_gen_o (snp_rsp_park_gen),
+      .snp_rsp_lock_o     (snp_rsp_lock),
+      .snp_rsp_window_o   (snp_rsp_window),
+      .ev_gen_o           (ev_gen),
       .pipe_snoop_valid_o (pipe_snoop_valid),
       .pipe_snoop_line_o  (pipe_snoop_line),
       .rq_valid_i         (rq_mp_valid),

@@ -660,7 +660,19 @@ module dz_l2_cache #(
       .snp_rsp_slot_i     (snp_rsp_slot),
       .snp_rsp_retry_i    (snp_rsp_retry),
       .snp_rsp_cr_i       (snp_rsp_cr),
-      .snp_rsp_data_i     (snp_rsp_data)
+      .snp_rsp_data_i     (snp_rsp_data),
+      // The L2 pipe decides its own waits and never parks a snoop in the queue
+      .snp_rsp_park_i     (1'b0),
+      .snp_rsp_park_idx_i ('0),
+      .snp_rsp_park_gen_i (1'b0),
+      .snp_rsp_lock_i     (1'b0),
+      .snp_rsp_window_i   (1'b0),
+      .ev_gen_i           ('0),
+      .lock_valid_i       (1'b0),
+      .lock_line_i        ('0),
+      .window_valid_i     (1'b0),
+      .window_line_i      ('0),
+      .snp_atomic_hold_o  ()
   );
 
   // INNER PORTS

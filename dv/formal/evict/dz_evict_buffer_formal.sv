@@ -14,6 +14,7 @@ module dz_evict_buffer_formal #(
     input logic [26:0] snoop_line_i,
     input logic [dz_pkg::DzCornerTiny.snoop_entries:0] queue_valid_i,  // snoops before CR
     input logic [dz_pkg::DzCornerTiny.snoop_entries:0][26:0] queue_line_i,
+    input logic [dz_pkg::DzCornerTiny.snoop_entries:0] queue_decided_i,
     input logic snp_valid_i,  // stage-3 snoop updates its entry
     input dz_evict_pkg::dz_evict_snp_e snp_cmd_i,
     input logic aw_ready_i,
@@ -111,6 +112,7 @@ module dz_evict_buffer_formal #(
       .pipe_snoop_line_i (stage_line_q),
       .queue_snoop_valid_i(queue_valid_i),
       .queue_snoop_line_i (queue_lines),
+      .queue_snoop_decided_i(queue_decided_i),
       .ac_stall_o        (),
       .aw_valid_o        (aw_valid),
       .aw_ready_i        (aw_ready_i),

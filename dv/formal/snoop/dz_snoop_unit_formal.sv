@@ -3,7 +3,7 @@
 
 module dz_snoop_unit_formal #(
     parameter int unsigned Slots = 2,
-    parameter int unsigned MaxLines = 3,  // CD line buffers, fewer than slots as in the L1
+    parameter int unsigned MaxLines = 3,  // CD line buffers, fewer than slots
     parameter int unsigned AceBits = 64,
     parameter int unsigned PipeLatency = 3,  // longest wait for a main-pipe answer
     parameter int unsigned HeadResend  = 5,  // unstalled cycles from a retry to the resend, oldest snoop
@@ -104,6 +104,20 @@ module dz_snoop_unit_formal #(
       .rsp_retry_i     (rsp_retry_i),
       .rsp_cr_i        (rsp_cr_i),
       .rsp_data_i      (rsp_data_i[Cfg.line_bytes*8-1:0]),
+      .rsp_park_i      (1'b0),
+      .rsp_park_idx_i  ('0),
+      .rsp_park_gen_i  (1'b0),
+      .rsp_lock_i      (1'b0),
+      .rsp_window_i    (1'b0),
+      .ev_gen_i        ('0),
+      .ev_b_valid_i    (1'b0),
+      .ev_b_idx_i      ('0),
+      .lock_valid_i    (1'b0),
+      .lock_line_i     ('0),
+      .window_valid_i  (1'b0),
+      .window_line_i   ('0),
+      .atomic_hold_o   (),
+      .pend_decided_o  (),
       .pend_valid_o    (pend_valid),
       .pend_line_o     (pend_line),
       .hold_valid_i    (1'b0),

@@ -60,6 +60,7 @@ module tb_evict #(
   logic [Stages-1:0][LineAddrBits-1:0] pipe_snoop_line;
   logic [QueueSnoops-1:0] queue_snoop_valid;
   logic [QueueSnoops-1:0][LineAddrBits-1:0] queue_snoop_line;
+  logic [QueueSnoops-1:0] queue_snoop_decided;
   logic hold_valid;
   logic [LineAddrBits-1:0] hold_line;
   logic ac_stall;
@@ -117,6 +118,7 @@ module tb_evict #(
       .pipe_snoop_line_i (pipe_snoop_line),
       .queue_snoop_valid_i(queue_snoop_valid),
       .queue_snoop_line_i (queue_snoop_line),
+      .queue_snoop_decided_i(queue_snoop_decided),
       .hold_valid_o       (hold_valid),
       .hold_line_o        (hold_line),
       .ac_stall_o        (ac_stall),
@@ -388,6 +390,7 @@ module tb_evict #(
     for (int q = 0; q < QueueSnoops; q++) begin
       queue_snoop_valid[q] = q_valid[q];
       queue_snoop_line[q]  = q_valid[q] ? q_line[q] : LineAddrBits'($urandom);
+      queue_snoop_decided[q] = ($urandom_range(0, 1) != 0);
       for (int i = 0; i < Entries; i++) begin
         if (q_valid[q] && m_live[i] && !m_committed[i] && (m_line[i] == q_line[q])) queue_holds++;
       end

@@ -2309,6 +2309,10 @@
         "rule_replay_store_order": t_rule_replay_store_order();
         "rule_sc_lr_same_cycle": t_rule_sc_lr_same_cycle();
         "rule_write_snoop_cr":  t_rule_write_snoop_cr();
+        "rule_cbo_cd_hold":     t_rule_cbo_cd_hold();
+        "rule_flush_cancel_refetch": t_rule_flush_cancel_refetch();
+        "rule_flush_clean_victim": t_rule_flush_clean_victim();
+        "rule_busy_cr":         t_rule_busy_cr();
         default:               fail($sformatf("unknown test %s", name));
       endcase
     endtask

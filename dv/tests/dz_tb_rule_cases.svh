@@ -1898,6 +1898,10 @@
                accepted, near);
       if (near == 0) begin
         fail("no snoop was accepted in the cycles before the AW would rise");
+      end
+      final_check();
+    endtask
+
     // REPLAYED LOAD AHEAD OF A STORE TO ITS BYTES
     // Loads and stores run over four UniqueDirty lines, every load followed one or two cycles
     // later by a store to the same bytes, while snoops that carry data take every data

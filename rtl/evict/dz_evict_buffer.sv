@@ -46,10 +46,12 @@ module dz_evict_buffer #(
     // Snoops from AC handshake until CR handshake
     input logic [QueueSnoops-1:0] queue_snoop_valid_i,
     input logic [QueueSnoops-1:0][LineAddrBits-1:0] queue_snoop_line_i,
+    input logic [QueueSnoops-1:0] queue_snoop_decided_i,  // answer known, CR turn awaited
     // Line whose newly arriving snoops the snoop queue holds back
     output logic hold_valid_o,
     output logic [LineAddrBits-1:0] hold_line_o,
-    // AW
+    // AW, offered only while AC is closed
+    output logic ac_stall_o,
     output logic aw_valid_o,
     input logic aw_ready_i,
     output logic [IdxBits-1:0] aw_idx_o,
@@ -91,8 +93,7 @@ module dz_evict_buffer #(
   dz_state_e [Entries-1:0] state_q;
   dz_evict_op_e [Entries-1:0] op_q;
   logic [Entries-1:0] keep_q;
-  logic [Entries-1:0] committed_q;  // AWVALID raised
-  logic [Entries-1:0] aw_done_q;
+  logic [Entries-1:0] committed_q;  // AW taken by the ACE master
   logic [Entries-1:0] w_done_q;
   logic [Entries-1:0] err_q;
   logic [Entries-1:0] cancel_q;
@@ -118,15 +119,21 @@ module dz_evict_buffer #(
 
   // COMMIT
   logic [Entries-1:0] snoop_block;
+  logic [Entries-1:0] snoop_open;  // a blocking snoop of the line is not decided yet
   logic [Entries-1:0] aw_candidate;
-  logic [Entries-1:0] aw_grant;
   logic [IdxBits-1:0] aw_grant_idx;
   logic               aw_grant_valid;
   logic               aw_slot_free;
   logic               aw_load;
   logic               aw_fire;
   logic               aw_valid_q;
+  logic               aw_valid_d;
   logic [IdxBits-1:0] aw_idx_q;
+  logic               aw_go_q;
+  logic               aw_go_d;
+  logic               aw_drop;
+  logic               w_idle;  // no earlier write owes W beats
+  logic               w_idle_next;
 
   // AW also waits while a snoop to the line has no CR handshake yet. The snoop may have been
   // answered from this entry, or from the array copy that became this victim, and an earlier AW
@@ -143,11 +150,15 @@ module dz_evict_buffer #(
                               && (queue_snoop_line_i[slot] == line_q[entry]);
     end
     assign snoop_block[entry] = |{stage_match, queue_match};
+    assign snoop_open[entry] = |{stage_match, queue_match & ~queue_snoop_decided_i};
     assign aw_candidate[entry] = live[entry] && !committed_q[entry] && !snoop_block[entry]
-                              && !(snp_valid_i && (snp_idx_i == IdxBits'(entry)));
+                              && !(snp_valid_i && (snp_idx_i == IdxBits'(entry)))
+                              && !(aw_valid_q && (aw_idx_q == IdxBits'(entry)));
   end
 
   // SNOOP HOLD
+  // Cycles in which the entry waits only for the CR turn of snoops already decided are not
+  // counted, because the snoops ahead of them in AC order set that wait, not this line.
   // An entry that snoops of its line have kept from AWVALID for HoldAfter cycles has the snoop
   // queue hold back every snoop of that line that arrives from then on, until the entry raises
   // AWVALID. Only the snoops queued before the hold then stand between the entry and its AW, so
@@ -194,7 +205,23 @@ module dz_evict_buffer #(
   assign hold_valid_o = hold_live;
   assign hold_line_o  = line_q[hold_idx_q];
 
-  assign aw_slot_free = !aw_valid_q || aw_ready_i;
+  // A write is offered only when the W beats of every earlier write have left, so its own
+  // beats follow its AW at once and its B, and the CR of a snoop waiting for that B, are not
+  // delayed by the beats of other writes.
+  //
+  // An entry chosen into the AW register is not committed yet. It is offered to the ACE master
+  // only in go cycles, in which the snoop unit accepts no AC, and is withdrawn as soon as a
+  // snoop of its line is queued or in the pipe. The master's AW register adds a cycle, so a
+  // snoop accepted in the cycle of the handshake would otherwise come before AWVALID rises at
+  // the port. A go cycle that ends without a handshake is followed by one with AC open, so a
+  // stalled AW closes AC at most every other cycle.
+  assign aw_drop      = aw_valid_q && snoop_block[aw_idx_q];
+  assign aw_valid_o   = aw_valid_q && aw_go_q && !snoop_block[aw_idx_q] && w_idle;
+  assign aw_fire      = aw_valid_o && aw_ready_i;
+  assign aw_slot_free = !aw_valid_q || aw_fire || aw_drop;
+  assign aw_valid_d   = aw_slot_free ? aw_load : aw_valid_q;
+  assign aw_go_d      = aw_valid_d && w_idle_next && !(aw_go_q && aw_valid_q && !aw_fire);
+  assign ac_stall_o   = aw_go_q;
 
   dz_rr_arb #(
       .N(Entries)
@@ -203,27 +230,27 @@ module dz_evict_buffer #(
       .rst_ni     (rst_ni),
       .req_i      (aw_candidate & {Entries{aw_slot_free}}),
       .hold_i     (1'b0),
-      .gnt_o      (aw_grant),
+      .gnt_o      (),
       .gnt_index_o(aw_grant_idx),
       .gnt_valid_o(aw_grant_valid)
   );
 
   assign aw_load = aw_grant_valid;
-  assign aw_fire = aw_valid_q && aw_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       aw_valid_q <= 1'b0;
       aw_idx_q   <= '0;
-    end else if (aw_slot_free) begin
-      aw_valid_q <= aw_load;
-      if (aw_load) begin
+      aw_go_q    <= 1'b0;
+    end else begin
+      aw_valid_q <= aw_valid_d;
+      aw_go_q    <= aw_go_d;
+      if (aw_slot_free && aw_load) begin
         aw_idx_q <= aw_grant_idx;
       end
     end
   end
 
-  assign aw_valid_o  = aw_valid_q;
   assign aw_idx_o    = aw_idx_q;
   assign aw_line_o   = line_q[aw_idx_q];
   assign aw_op_o     = op_q[aw_idx_q];
@@ -257,6 +284,11 @@ module dz_evict_buffer #(
 
   assign w_fire        = w_valid_o && w_ready_i;
   assign w_done        = w_fire && w_last_o;
+
+  // At most one write owes W beats, so the order FIFO is empty in the next cycle when its one
+  // write finishes and no write with data is taken
+  assign w_idle        = !w_order_valid;
+  assign w_idle_next   = (w_idle || w_done) && !(aw_fire && dz_evict_op_has_data(aw_op_o));
   assign w_line_data   = data_q[w_idx];
   assign w_line_poison = poison_q[w_idx];
   assign w_beat_poison = w_line_poison[w_beat_q*BeatPoisonBits+:BeatPoisonBits];
@@ -351,7 +383,6 @@ module dz_evict_buffer #(
         valid_q[entry]     <= 1'b0;
         retire_q[entry]    <= 1'b0;
         committed_q[entry] <= 1'b0;
-        aw_done_q[entry]   <= 1'b0;
         w_done_q[entry]    <= 1'b0;
         err_q[entry]       <= 1'b0;
         cancel_q[entry]    <= 1'b0;
@@ -365,7 +396,6 @@ module dz_evict_buffer #(
           wait_q[entry]      <= '0;
           retire_q[entry]    <= 1'b0;
           committed_q[entry] <= 1'b0;
-          aw_done_q[entry]   <= 1'b0;
           w_done_q[entry]    <= 1'b0;
           err_q[entry]       <= 1'b0;
           cancel_q[entry]    <= 1'b0;
@@ -397,16 +427,13 @@ module dz_evict_buffer #(
             endcase
           end
 
-          if (!committed_q[entry] && snoop_block[entry] && (32'(wait_q[entry]) < HoldAfter)) begin
+          if (!committed_q[entry] && snoop_open[entry] && (32'(wait_q[entry]) < HoldAfter)) begin
             wait_q[entry] <= wait_q[entry] + 1'b1;
           end
 
           // Write progress
-          if (aw_load && aw_slot_free && aw_grant[entry]) begin
-            committed_q[entry] <= 1'b1;
-          end
           if (aw_fire && (aw_idx_q == Index)) begin
-            aw_done_q[entry] <= 1'b1;
+            committed_q[entry] <= 1'b1;
           end
           if (w_done && (w_idx == Index)) begin
             w_done_q[entry] <= 1'b1;
@@ -485,6 +512,7 @@ module dz_evict_buffer #(
   assign alloc_idx_o  = free_idx_q;
   assign free_count_o = free_count_q;
 
+
   // ASSERTIONS
 `ifndef SYNTHESIS
   logic [CountBits-1:0] valid_count;
@@ -544,7 +572,7 @@ module dz_evict_buffer #(
   else $error("dz_evict_buffer: AW raised while a snoop to the line is in the pipe");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   aw_valid_o && !aw_ready_i |=> aw_valid_o && $stable(
+                   aw_valid_q && !aw_slot_free |=> aw_valid_q && $stable(
       aw_idx_o
   ) && $stable(
       aw_line_o
@@ -553,14 +581,21 @@ module dz_evict_buffer #(
   ) && $stable(
       aw_unique_o
   ))
-  else $error("dz_evict_buffer: AW changed before its handshake");
+  else $error("dz_evict_buffer: chosen AW changed before its handshake or withdrawal");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   aw_valid_o |-> live[aw_idx_o] && committed_q[aw_idx_o] && !aw_done_q[aw_idx_o])
-  else $error("dz_evict_buffer: AW for an entry that is not committed");
+                   aw_valid_q |-> live[aw_idx_q] && !committed_q[aw_idx_q])
+  else $error("dz_evict_buffer: AW chosen for an entry that is gone or committed");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) aw_valid_o |-> ac_stall_o)
+  else $error("dz_evict_buffer: AW offered in a cycle with AC open");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   w_valid_o |-> live[w_idx] && aw_done_q[w_idx] && !w_done_q[w_idx]
+                   snp_valid_i |-> !(aw_valid_q && (aw_idx_q == snp_idx_i)))
+  else $error("dz_evict_buffer: snoop update to the entry in the AW register");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   w_valid_o |-> live[w_idx] && committed_q[w_idx] && !w_done_q[w_idx]
                    && dz_evict_op_has_data(
       op_q[w_idx]
   ))
@@ -575,7 +610,7 @@ module dz_evict_buffer #(
   else $error("dz_evict_buffer: W changed before its handshake");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   b_valid_i |-> live[b_idx_i] && aw_done_q[b_idx_i]
+                   b_valid_i |-> live[b_idx_i] && committed_q[b_idx_i]
                    && (w_done_q[b_idx_i] || !dz_evict_op_has_data(
       op_q[b_idx_i]
   )))

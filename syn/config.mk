@@ -43,6 +43,11 @@ export WC_LIB_FILES   = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES   = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export ADDER_MAP_FILE :=
 
+# TIMING REPAIR
+# Repair aims 50 ps past zero, because a port-to-port path repaired to zero before routing
+# came out 32 ps short after detailed route
+export SETUP_SLACK_MARGIN ?= 50
+
 # FLOORPLAN AND PLACEMENT
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY    ?= 0.55

@@ -99,8 +99,7 @@ module dz_tb_ace_checker #(
   // of its line whose AC came before, except for snoops held once snoops of the line have kept
   // the write back for SnoopHoldCycles. The port does not show when the write was ready, so
   // the hold is counted from the first AC of a run of snoops of the line, which is generous.
-  // The check is on with +ace_snoop_write_check or when a test sets snoop_write_check.
-  bit          snoop_write_check = 1'b0;
+  bit          snoop_write_check = 1'b1;
   localparam int unsigned SnoopHoldCycles = 16;
   localparam int unsigned SnoopRunGap     = 32;   // quiet cycles that end a run of snoops
   int unsigned error_count = 0;
@@ -122,10 +121,6 @@ module dz_tb_ace_checker #(
   longint      snoop_run_start[NumMasters][addr_t];
   longint      snoop_seen[NumMasters][addr_t];    // last AC or CR of the line
   track_e      track[NumMasters][addr_t];
-
-  initial begin
-    if ($test$plusargs("ace_snoop_write_check")) snoop_write_check = 1'b1;
-  end
 
   function automatic void fail(int unsigned master, string text);
     error_count++;

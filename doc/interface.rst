@@ -529,17 +529,19 @@ Where snoops meet local requests
    * - an eviction entry that has not raised AWVALID
      - the snoop is answered from the entry. An invalidating snoop cancels it (a dirty entry passes its data with PassDirty). A snoop that takes the dirty data without invalidating turns a WriteBack into an Evict. A WriteClean entry is cancelled and the line stays dirty in the array. A CBO waiting for a cancelled entry is performed again (see Cache-block operations), and the whole-cache flush visits the way again (see Registers, FLUSH)
    * - an eviction entry that has raised AWVALID and has no B yet
-     - the snoop waits for the B and is answered from the state that results (normally Invalid). Later snoops to other lines go on, and only their CR order waits
-   * - a line written back by a WriteClean that has raised AWVALID
-     - the snoop waits for the B and then acts on the line, which is clean by then. The line counts as clean from the B on: a victim of it leaves with Evict (or silently), and a CBO, a flush step or a snoop after the B never takes it as dirty
-   * - an AMO read-modify-write in progress
-     - the snoop waits until the AMO's write has passed the main pipe. When no other request competes for the main pipe, its CR is valid at most 17 cycles after its AC handshake
+     - the snoop is answered from the state after the write, which for a WriteBack or Evict is Invalid (CR 0), and its CR is sent after the B. In the L1 it is decided at once and its answer waits for the B, in the L2 it waits for the B and then passes the main pipe. Later snoops to other lines go on, and only their CR order waits
+   * - a line written back by a WriteClean that has raised AWVALID, or whose B has arrived and whose clean state is not yet written
+     - the snoop acts on the clean form of the line's state (UniqueDirty as UniqueClean, SharedDirty as SharedClean), so it passes no dirtiness, and its CR is sent after the B. Stores, AMOs, SC, CBO_ZERO and upgrades of the line wait until the clean state is written. The line counts as clean from the B on: a victim of it leaves with Evict (or silently), and a CBO, a flush step or a snoop after the B never takes it as dirty
+   * - an AMO read-modify-write or an SC in progress
+     - the snoop waits until the atomic's write has passed the main pipe and is sent again in the cycle that write ends. While a snoop waits for an atomic, or has been released by an atomic or an LR window and is not decided yet, no new AMO, LR or SC of the core starts
    * - a live LR reservation inside its window
      - the snoop waits until the window ends (see Atomics)
 
-A WriteBack, WriteClean or Evict of a line is not issued on AW while a snoop of that line is waiting for its CR handshake. The CR of a snoop answered from the line, or from its eviction entry, therefore reaches the interconnect before the write.
+In the L1, snoops of one line are decided in the order of their AC handshakes: a snoop is not sent to the main pipe while an older snoop of its line is undecided.
 
-A stream of snoops to one line cannot hold its write back without bound, in the L1 and in the L2. Once snoops of its line have kept an eviction entry from AWVALID for 16 cycles, every snoop of that line whose AC handshake comes later is held in the snoop queue until the entry has raised AWVALID, and the write no longer waits for it. The write then waits only for the snoops of its line that were queued before, at most ``snoop_entries``, and for their CR handshakes. A held snoop is then answered as one that meets an eviction entry with AWVALID raised, after the B, and its CR, like every CR, leaves in AC order. This is the one case in which an AW of a line is issued while a snoop of that line waits for its CR handshake, and its CR then reports the line as it is after the write. One line is held at a time, so an entry whose line is not held waits for the entries held before it.
+A WriteBack, WriteClean or Evict of a line is not issued on AW while a snoop of that line whose AC handshake came in an earlier cycle than the write's first AWVALID cycle waits for its CR handshake. The CR of a snoop answered from the line, or from its eviction entry, therefore reaches the interconnect before the write. ACREADY is low in each cycle in which a write may be handed to the AW register, and a cycle in which that write was not taken is followed by one with ACREADY as the snoop queue allows. A write is offered to AW only when every earlier WriteBack and WriteClean has sent its last W beat.
+
+A stream of snoops to one line cannot hold its write back without bound, in the L1 and in the L2. Once snoops of its line have kept an eviction entry from AWVALID for 16 cycles (cycles in which every such snoop has been decided and waits only for its turn on CR do not count), every snoop of that line whose AC handshake comes later is held in the snoop queue until the entry has raised AWVALID, and the write no longer waits for it. The write then waits only for the snoops of its line that were queued before, at most ``snoop_entries``, and for their CR handshakes. A held snoop is then answered as one that meets an eviction entry with AWVALID raised, after the B, and its CR, like every CR, leaves in AC order. This is the one case in which an AW of a line is issued while a snoop of that line waits for its CR handshake, and its CR then reports the line as it is after the write. One line is held at a time, so an entry whose line is not held waits for the entries held before it.
 
 A snoop never waits for data of this cache's own outstanding reads, so no cycle of waits forms through the interconnect.
 
@@ -669,10 +671,16 @@ Latencies and bounds
      - 9 cycles
    * - MSHR freed after the last R beat, when the install enters the main pipe at once
      - at most 4 cycles
-   * - CR after the AC handshake, core idle
+   * - CR after the AC handshake, core idle, for a snoop that meets no write in flight
      - at most 8 cycles
-   * - CR after the AC handshake, saturating core traffic, W beats accepted without wait, B within 20 cycles of the last W beat
+   * - CR after the AC handshake, saturating core traffic, W beats accepted without wait, B within 20 cycles of the last W beat, ``LR_WINDOW`` at most 16, snoops held by the 16-cycle rule excepted
      - at most 32 cycles
+   * - of which, L1, a snoop that meets a write in flight
+     - at most the line's beats + 23 cycles (27 at the L1 default)
+   * - of which, L1, a snoop that meets an AMO or SC in progress
+     - at most 24 cycles
+   * - of which, L1, a snoop held by an LR window
+     - at most ``LR_WINDOW`` + 15 cycles
    * - L1 probe answer assumed by the L2 snoop figures, probe handshake to last answer transfer
      - 3 cycles
    * - L1 ``gnt_ack`` assumed by the L2 busy snoop figure, last grant beat to ``gnt_ack``

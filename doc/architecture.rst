@@ -172,9 +172,11 @@ Stores and atomics
 Eviction and snoops
 ===================
 
-- Raising AWVALID is an eviction entry's commit point. Before it the entry owns the line and answers snoops from its own data. An entry does not raise AWVALID while a snoop to its line is in main-pipe stages 1 to 3, and from AWVALID until B snoops to the line wait.
+- Raising AWVALID is an eviction entry's commit point. Before it the entry owns the line and answers snoops from its own data. The eviction buffer offers a write to the ACE master only in registered go cycles, in which ACREADY is held low, and withdraws the offer as soon as a snoop of its line is queued or in the pipe, so no snoop accepted before AWVALID is missed and no AC input reaches the AW path. The entry commits when the master takes the offer. A write is offered only when every earlier write has sent its last W beat.
 - A Zicbom clean leaves the line in the array, dirty, until the WriteClean's B.
-- Snoops enter the main pipe with the priority above. The state change, the CR and a full-line read for CD are produced in stage 3, and CR and CD leave in AC order. A snoop that has to wait is retried, and later snoops may pass it in the pipe while their CR order waits.
+- Snoops enter the main pipe with the priority above. The state change, the CR and a full-line read for CD are produced in stage 3, and CR and CD leave in AC order. Each AC slot of the L1 has its own CD line buffer.
+- In the L1, a snoop that meets a committed write of its line is decided in its first pass, on the state after the write (Invalid after a WriteBack or Evict, the clean form of the state under a WriteClean), and its answer is parked in its slot until the B of that write, which the slot recognises by entry index and a generation bit. A snoop that meets an atomic's lock or an LR window waits in its slot and is sent again in the cycle the lock or window ends. While such a snoop is waiting or released and not yet decided, the atomics unit starts no new AMO, LR or SC. Snoops of one line are sent to the main pipe only when every older snoop of the line is decided. Later snoops may pass a waiting one in the pipe while their CR order waits.
+- The L2 has no parked answers. A snoop that has to wait there is retried or woken as its section says.
 
 L2 snoops
 =========
@@ -251,7 +253,7 @@ The rumur models (``protocol_model.rst``) forced these rules on the plan. Each i
 - A load that registers on an MSHR checks in stage 2 that the MSHR still holds its line, because the load pipe reads state as it stood at the start of the cycle and can see an MSHR that the install in stage 3 is freeing.
 - A fill install wakes one free-MSHR waiter when it enters stage 0, or in its stage 3 if none waited then. A woken request that does not allocate passes the wake-up on.
 - An LR window is never restarted and none is opened while a snoop to its line waits, so a held snoop waits for one window at most.
-- An eviction entry raises AWVALID only when no snoop to its line is in the main pipe.
+- An eviction entry raises AWVALID only when no snoop to its line is queued or in the main pipe.
 - In the L2, releases of an L1 go before its later acquires, grants wait until no probe of that L1 is open, and a snoop probes again every L1 granted the line since its early probe. Each closes a way in which a presence bit is cleared while the L1 holds the line.
 - The interconnect must write the PassDirty data of a CleanShared, CleanInvalid, CleanUnique or ReadClean snoop to memory ahead of any later write of the line from the snooped master. This is a requirement on the interconnect, stated in the specification.
 

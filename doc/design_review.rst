@@ -602,3 +602,48 @@ The L2 takes one probe job of an acquire or a snoop per line again, to close the
      - low, documents
      - Architecture (L2 snoops, One job per line) and specification (Snoops and the L1 copies) rewritten with the rule.
      - this review
+
+L1 snoops at a write in flight review
+=====================================
+
+Under saturating core traffic an L1 snoop that met a write in flight, or an AMO or SC in progress, was answered retry by the main pipe and sent again by the snoop queue on a timer, which gave CRs up to 37 cycles after AC against 32. The plan decides such a snoop in its first pass and parks its answer in its AC slot until the B of the write, and wakes a snoop that meets a lock or an LR window in the cycle the lock or window ends. The plan was reviewed against the requirements and the specification alone, before it was built. It is in the RTL with the fixes below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 34 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - F1
+     - The core keeps AMOs (or an SC) of one line queued. A snoop woken when the first lock ends meets the lock of the next atomic, which entered the main pipe ahead of it, and waits again, so its CR has no bound.
+     - high, livelock
+     - While a snoop waits for an atomic, or has been released by an atomic or an LR window and is not decided yet, the atomics unit starts no new AMO, LR or SC. A snoop inside an LR window does not hold atomics back, so the SC can end the window. The write half of an atomic goes ahead of replays.
+     - ``top_rule_busy_cr`` (worst 25 cycles for snoops at an SC or AMO), the random atomics runs. No directed test of a queued atomic stream
+   * - F2
+     - Two snoops of one line, the older one waiting for an AMO's lock and the younger arriving after the lock ends. The younger is decided first and takes the line, and the older is then answered as a miss, although CRs leave in AC order, so a ReadShared reads stale memory beside a new Unique holder.
+     - high, coherence
+     - In the L1 a snoop is not sent to the main pipe while an older snoop of its line is undecided (specification, Where snoops meet local requests).
+     - the random runs only. No directed test
+   * - F3
+     - A CBO_ZERO, or a store woken by the B, writes a line between its WriteClean and the operation that writes the clean state, and a snoop answering from the clean form of the state drops that data.
+     - high, data loss
+     - Stores, AMOs, SC, CBO_ZERO and upgrades of the line wait until the clean state is written, and the main pipe asserts that no data write reaches such a line.
+     - ``top_r4_writeclean``, ``top_rule_flush_clean_victim``, the clean-snoop rule tests, and the assertion in every L1 run
+   * - F4
+     - The write-in-flight bound left out the 16-cycle hold (a snoop waiting only for its turn on CR kept counting towards it) and writes whose W beats queue behind earlier writes, which give CRs of 35 to 39 cycles.
+     - medium, figure
+     - Cycles in which every blocking snoop is decided and waits only for CR order do not count towards the hold. A write is offered to AW only when every earlier write has sent its last W beat. Snoops held by the 16-cycle rule are outside the 32-cycle figure (specification, Latencies).
+     - ``top_rule_evict_hold``, ``top_r14_snoop_hold``, ``top_snoop_busy_write`` (worst 28 cycles)
+   * - F5
+     - Parked answers with data keep their CD line buffers until the B. With three buffers, two parked answers and a third snoop that needs one push that snoop's CR far past 32 cycles.
+     - medium, figure
+     - Every AC slot of the L1 has its own CD line buffer (eight at the L1 default instead of three).
+     - no directed test. The snoop-unit proofs still run with fewer buffers than slots
+   * - F6
+     - The idle figure did not exclude a snoop that meets a write in flight, and the LR-window bound holds only for ``LR_WINDOW`` of 16 or less.
+     - low, documents
+     - Both stated with the figures (specification, Latencies).
+     - this review

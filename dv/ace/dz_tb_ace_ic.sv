@@ -1246,13 +1246,29 @@ module dz_tb_ace_ic #(
     return 1'b0;
   endfunction
 
+  // ACE orders a snoop before the requester's own transaction of the line when it reaches the
+  // master first, so the R of a coherent read waits for the CR of every snoop of its line sent
+  // to that master (only raw snoops can be in flight here, rounds are serialized per line)
+  function automatic bit snoop_of_line_open(int unsigned master, addr_t line);
+    if (ac_cur[master] != null && !ac_cur[master].dvm && ac_cur[master].addr == line) return 1'b1;
+    foreach (ac_q[master][i]) begin
+      if (!ac_q[master][i].dvm && ac_q[master][i].addr == line) return 1'b1;
+    end
+    foreach (cr_wait[master][i]) begin
+      if (!cr_wait[master][i].dvm && cr_wait[master][i].addr == line) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   function automatic void drive_r(int unsigned master);
     read_txn txn;
     int unsigned eligible[$];
     if (r_cur[master] == null) begin
       foreach (rd_list[master][i]) begin
         if (rd_list[master][i].resolved && rd_list[master][i].ready_cycle <= cycle &&
-            !older_same_id_read(master, i)) begin
+            !older_same_id_read(master, i) &&
+            !(rd_list[master][i].coherent &&
+              snoop_of_line_open(master, rd_list[master][i].line))) begin
           eligible.push_back(i);
         end
       end

@@ -529,6 +529,8 @@ module tb_ace_ic #(
   // SEQUENCE
   initial begin
     void'($value$plusargs("random_ops=%d", random_ops));
+    // The scripted masters write lines under their own snoops on purpose (held-snoop test)
+    u_ic.gen_checker.u_checker.snoop_write_check = 1'b0;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
     repeat (5) @(negedge clk);

@@ -26,11 +26,11 @@ The L2 holds a DVM Complete until the CR handshake of its Sync and keeps at most
    * - ``top_rule_repair_full``, ``top_b2_rule_repair_full``
      - the directed test of a load whose repair finds the repair queue full. Every way of 8 sets (4 at build 2) holds a clean line with an uncorrectable word, core 0 loads them back to back and stores into uncorrectable words of other clean lines. In the last runs (seeds 79 and 279) the queue held four repairs for 0 to 3 cycles per round and no repair was posted in those cycles, so the reserved place was never used, and the test fails on its check that the case was reached. Every load was answered without an error (worst 115 cycles at build 0 and 83 at build 2). We think the case is hard to reach from the ports because a repair in main-pipe stages 1 and 2 takes the load pipe's tag port and every data bank, so the loads that would post are replayed instead, and the main pipe takes a queued repair ahead of every store drain. This was not confirmed. The reserved place is checked by the unit test ``data_scrub_*``
    * - ``l2tb_snoop_busy_b1``
-     - the 32-cycle busy target is a miss after three attempts at it: the snoop path redesign (37 cycles, the best figure of a main line, on 0de5765) and two changes of the busy arbitration (28 and 33 cycles) whose reviews found lost stores and deadlocks, so they never reached the main line (design review, L2 snoops under load and its second review). The one-probe-job rule, which closes a stale grant and a deadlock, costs more. Under saturating inner-port traffic the worst CR over seeds 13 to 17 now comes 50 cycles after AC (seed 14). Seeds 13 to 17 give 48, 50, 39, 31 and 38 cycles, so only seed 16 meets the target. The idle phase of the same runs gives 12, 11, 10, 10 and 11 cycles against 8, while ``l2tb_snoop_idle_b1`` and ``l2tb_r10_snoop_probe_b1`` still measure 8. Measured on the RTL of 7d9aa4c with ``DZ_VERILATOR_JOBS=1 python3 scripts/run_tests.py -j 2 -k '^l2tb_snoop_busy_b1$' --seeds 13:17``, and the same figures came from the ``tests.list`` lines of these seeds on the RTL of 1dacb73 (the build-1 L2 testbench of ``dv/l2tb/run_l2tb.sh 1 2``). Before the one-job rule the same seeds gave 33, 33, 37, 29 and 30 (busy) and 11 at seed 13 (idle). The rule costs latency where it refuses an early job: such a snoop probes from its own stage 3, and a snoop behind an open job or an older snoop of its line waits for it and is retried through the snoop queue with its retry delay. The worst snoops of these runs have not been traced. A first build of the rule that also held acquires behind every unanswered snoop of their line gave 33, 38, 96, 34 and 35, and hung ``l2tb_evict_hold_b1``, so acquires now wait only behind a snoop that parked on a job. The L2 keeps one CD line buffer per AC slot, because with three, as in the L1, the figure was 82 cycles. Builds 3 and 5 have no target, and on 1dacb73 seeds 13 to 17 gave 45, 35, 39, 75 and 82 cycles at build 3 and 52, 61, 55, 54 and 58 at build 5 (busy), from the ``tests.list`` lines of these seeds
+     - the 32-cycle busy target is a miss after three attempts at it: the snoop path redesign (37 cycles, the best figure of a main line, on 0de5765) and two changes of the busy arbitration (28 and 33 cycles) whose reviews found lost stores and deadlocks, so they never reached the main line (design review, L2 snoops under load and its second review). The one-probe-job rule, which closes a stale grant and a deadlock, costs more. Under saturating inner-port traffic the worst CR over seeds 13 to 17 now comes 50 cycles after AC (seed 14). Seeds 13 to 17 give 34, 50, 39, 40 and 40 cycles, so no seed meets the target. The idle phase of the same runs gives 13, 11, 10, 12 and 10 cycles against 8, while ``l2tb_snoop_idle_b1`` and ``l2tb_r10_snoop_probe_b1`` still measure 8. Measured from the ``tests.list`` lines of these seeds in ``make test`` on the RTL of fb7b80b, where the eviction buffer offers a write to AW only in its go cycles and after earlier writes have sent their W beats. On the RTL of 1dacb73 the same lines gave 48, 50, 39, 31 and 38 (busy) and 12, 11, 10, 10 and 11 (idle). Before the one-job rule the same seeds gave 33, 33, 37, 29 and 30 (busy) and 11 at seed 13 (idle). The rule costs latency where it refuses an early job: such a snoop probes from its own stage 3, and a snoop behind an open job or an older snoop of its line waits for it and is retried through the snoop queue with its retry delay. The worst snoops of these runs have not been traced. A first build of the rule that also held acquires behind every unanswered snoop of their line gave 33, 38, 96, 34 and 35, and hung ``l2tb_evict_hold_b1``, so acquires now wait only behind a snoop that parked on a job. The L2 keeps one CD line buffer per AC slot, because with three, as in the L1, the figure was 82 cycles. Builds 3 and 5 have no target, and on 1dacb73 seeds 13 to 17 gave 45, 35, 39, 75 and 82 cycles at build 3 and 52, 61, 55, 54 and 58 at build 5 (busy), from the ``tests.list`` lines of these seeds
    * - ``l2tb_stress_ecc_reset_b1_s1204``
      - a seed of the sweep list (1,000 operations per L1 with bus errors, array flips and a reset at cycle 6,058, 226 s of CPU time). At about cycle 148,555 the eviction buffer's assertion that no poisoned line is given to a write fires in L2 0. The CBO read of a dirty line with an uncorrectable word, listed under Not built, would do this, but the run was not traced. Its first failure, at cycle 23,553, was a ReadUnique snoop of line 0x1e0000 answered as not held by L2 1 while the monitor held the line SharedDirty or poisoned. The line was clean there, so that was the monitor's rule for Error answers, and with the rule fixed the run passes that cycle
    * - ``l2tb_snoop_busy_b1_s14`` to ``_s17``
-     - further seeds of the busy snoop measurement at build 1. Seeds 14, 15 and 17 miss 32 cycles as ``l2tb_snoop_busy_b1`` does, and seed 16 fails on its idle phase (10 cycles against 8) while its busy figure meets the target
+     - further seeds of the busy snoop measurement at build 1. Each misses 32 cycles (50, 39, 40 and 40) and 8 cycles idle (11, 10, 12 and 10), as ``l2tb_snoop_busy_b1`` does
    * - ``l2tb_stress_ecc_b3_s7001``, ``l2tb_stress_ecc_b5_s7001``
      - seeds of the L2 sweep with double-bit flips. They failed on a CleanUnique that made its requester Unique while another L2 kept the line poisoned (build 3 at cycle 11,307, line 0xa00000; build 5 at 17,204, line 0x138000). The snoop table now takes a poisoned line away on CleanInvalid (see above). They were not run on the present RTL. The build-1 seed of this row (``l2tb_stress_all_b1_s7001``) passes on the RTL of 1dacb73 and is no longer marked ``known``. These seeds run from ``dv/l2tb/sweep.list`` (``make sweep-l2``), outside CI, because each takes minutes of CPU time
    * - ``l2tb_stress_all_b3_s7001``, ``l2tb_stress_all_b5_s7001``
@@ -57,6 +57,9 @@ Cover points not hit
 
 Not built or not measured
 =========================
+
+- L1 snoops at a write in flight (design review, L1 snoops at a write in flight): the hold of new atomics while a snoop waits for one (F1) and the AC order of snoops of one line (F2) are reached only by the random runs and ``top_rule_busy_cr``. No directed test keeps a stream of atomics of one line queued or sends two snoops of a line around a lock. A write is offered to AW only after earlier writes have sent their W beats, which keeps the write-in-flight bound but serializes AW behind W; its cost in write throughput was not measured.
+- Error log: the specification captures an event that comes in the same cycle as the write that clears the last ERR_STATUS bit, but the L1 and L2 register blocks still see the old log as valid in that cycle, so the event sets its class bit and OVERFLOW and the log keeps the old entry. Found by reading, no test covers it, and neither the sentence nor the RTL has been changed.
 
 - L1 seed sweep: 50 seeds of every full-length line of ``dv/tests/sweep.list`` at builds 0, 2, 4, 6 and 7, with prefetching off and on and bus errors on, have not been run. Past the earlier sweeps (seeds 1 to 3 and 2001 to 2005 of these lines, and 3001 to 3010 of the shorter ones), seeds 3101 to 3105 ran at builds 6 and 7 and seed 3101 at builds 0, 2 and 4 on 0de5765, and seeds 3201 to 3210 at builds 0 and 2 and 3201 to 3207 at builds 4, 6 and 7 on 28d8e6d. Every run passed (verification notes, Seed sweep). The whole sweep would take about 16 CPU-hours.
 - L2 seed sweep: the 50 seeds of every flavor at builds 1, 3 and 5 in ``dv/l2tb/sweep.list`` have not all been run. With the per-Sync sink 37 seeds ran at build 1, 15 at build 3 and 24 at build 5, and their failures are listed above (verification notes, Runs with one Sync pulse per Sync). The flavors with double-bit flips end on the repair that never ends in most seeds, so they add little until it is fixed.
@@ -95,14 +98,14 @@ Not built or not measured
 - Main-pipe data read from claims (design review, Main-pipe data reads review): the main pipe reads data in stage 2 in every way of the banks it claims, with the claim, enable and set taken from registered state, and picks the way in stage 3. A store drain claims every bank only with its victim flag, and a replayed load that waits for a way claims none (A3), tag states that depend on the data check are written in stage 4 (A2), and MakeUnique installs are held by the fill-write hold (A4). At build 0 ``top_ldst_rate`` measures 1.00 loads and 1.00 stores per cycle, ``top_ldst_copy_loop`` and ``top_ldst_copy_stride`` 1.00 and 1.00 each, and ``top_stream`` 90%. Each claimed bank reads every way, up to four times the main-pipe read energy at the L1 default, which is not measured. A CBO_ZERO that retried for a way claimed every bank on each pass. It now has the skip flag of replayed loads, so after a pass that found no way it claims no bank until a pass meets a usable victim.
 - Timing: the whole-L1 ``make synth SYNTH_TOP=dz_l1_build SYNTH_BUILD=0`` run on 28d8e6d, the first with the stage-2 data read from claims, meets 2.5 ns at the slow corner without wires, worst setup slack +256.0 ps as synthesized and after the resizer pass, no failing endpoint, hold +22.7 ps at the fast corner with an ideal clock (Timing and layout, Whole L1 with the data read from claims). The run on 0de5765, before the change, failed by -233.6 ps (-62.3 ps after the resizer) on the path from the main tag RAM to the data macros' address pins, which is gone. The worst path is now the stage-3 data check into the store-merge buffer's free count, 6 ps over the 250 ps we hold back for wires. The same target on 23fbc98 (with the ACE change below, since taken out, nothing on this path) gives +241.2 ps for it, 9 ps under that margin, and +314.9 ps on b572160, so the margin of this path depends on how synthesis maps it. It runs from the stage-3 way select through the main-pipe word select and decode (about 1,050 ps) and the stage-3 cancel (about 440 ps) into the buffer's count of free entries (about 640 ps). Counting a drain's free from the planned command, as the MSHR file does, would take the decode off it, and this has not been done. The whole L1 has not been placed, and the L2 default has not been synthesized on this RTL (Synthesis below).
 - Placement timing (missed after two attempts at each path, listed with its best figure; ``make pnr PNR_STAGE=gp``, one unit at a time on 0503a70, estimated wires, before timing repair): the load pipe (+237.4 ps) and the ACE master (+217.2 ps) met 2.5 ns with less than the 250 ps we keep at this stage, both on combinational paths from an input port to an output port: the load pipe's stage-2 tag compare into the replay-queue update, and the ACE master's compare of request and RACK lines into every channel ready. Neither path is cut. A change that held a request whose line owes its RACK in the ACE master's AR or AW register with the valid low (b26bbc2) moved the unit's synthesis without wires from +430.9 to +661.8 ps (Timing and layout, Port-to-port paths of the load pipe and the ACE master) and was taken out again after its review (design review, ACE master RACK hold review): a held write lets the next dirty victim commit behind it, so snoops of that victim wait past the 32-cycle CR bound, and a held upgrade or uncached read blocks every later read of its channel. A change that registered every stage-2 outcome in stage 3 (b572160, +469.7 to +917.7 ps in unit synthesis) was taken out again (2c38490), because ``top_b4_long_mix_short`` (build 4, seed 4001) hangs with it: two loads of line 0x102000 (cycles 42,360 and 42,372) and a CBO_ZERO of the same line (cycle 42,369) of core 1 wait until the watchdog stops the run at cycle 62,424, where the test passes in 44,779 cycles without the change. Its cause was not found, and the loads' order against a pending CBO_ZERO, which the change moved by a cycle, is the first place to look. The same change first hung ``feat_ecc_scrub``, because a replayed load then read every four cycles, the test's scrub interval, and a scrub took its tag port (scrub stage 1) or data bank (stage 2) on every pass. b572160 held the timed scrub for two cycles after a lost bank, which cured that hang. The first attempt at both changes (a9e320d and 17a3729, reverted) also returned stale data in ``top_b2_long_mix`` and ``top_b2_long_errors_s22005``. These pass on b572160 and with the ACE change alone, but the cause of the stale data was never found. With the ACE change alone, the ``_short`` tests of builds 0, 2 and 4 passed. The replay queue, store-merge buffer, main pipe and the L2 main pipe were not placed on this RTL, and no unit has been routed.
-- Snoop line buffers: in the L1 the snoop unit holds CD data in three line buffers taken at dispatch instead of one per AC slot. The L2 keeps one per AC slot, because an L2 snoop holds its buffer across the probes of its L1s, and with three the busy CR latency of ``l2tb_snoop_busy_b1`` rose from 42 to 82 cycles. An SC that succeeded without its reservation was once seen with three buffers in ``top_rand_c2`` (seed 102) and its cause was never found. It was not seen again in that test, 15 more seeds of the two-core random test and 6 of the four-core atomics test, nor in the build-0, build-2 and build-4 random and long tests of ``tests.list`` run before the buffers went in. ``top_long_busy`` and ``top_long_reset``, which failed with the three buffers before the load-order fixes, pass.
+- Snoop line buffers: each AC slot of the L1 and the L2 has its own CD line buffer, because a parked L1 answer with data keeps its buffer until the B of the write it waits for (design review, L1 snoops at a write in flight, F5). At the L1 default that is eight buffers instead of the three of earlier RTL, about 2,560 more flip-flops, and the snoop unit has not been synthesized alone since. An SC that succeeded without its reservation was once seen with three buffers in ``top_rand_c2`` (seed 102) and its cause was never found. It was not seen again in that test, 15 more seeds of the two-core random test and 6 of the four-core atomics test.
 - Synthesis (missed after two attempts, listed with its best figure): the L2 default build fails 2.5 ns before placement. On 9a83027 it failed by -2,810.9 ps at WC, mostly on the unbuffered reset-sweep net to the tag macros, which the tag and PLRU arrays now register beside their RAMs. On 28d8e6d (``make synth SYNTH_TOP=dz_l2_build SYNTH_BUILD=1``, Timing and layout, With the reset sweep and the snoop answer registered) it fails by -2,407.5 ps as synthesized and -485.2 ps after the resizer pass, with 2,155 failing endpoints, hold +30.8 ps. The worst path runs from the tag RAM through the tag check, the 8-way compare, the PLRU tree and the stage-2 decision into the stage-3 registers of the L2 main pipe in one cycle. The stage-3 valid bit reaches the write data and address of all 144 tag and PLRU macros unregistered (-391.8 ps), and an MSHR phase bit still reaches the probe table's answer data through the install arbiter and the main-pipe arbitration (-46.6 ps). The fix is the one the L1 main pipe took: take the data and victim decisions that need the compare off the RAM read's cycle, and register the tag write enable per macro. It is not built.
 - Gate-level test: ``make netlist`` runs ``top_ld_miss_hit`` on the synthesized L1 default netlist in Verilator, and on 0de5765 that build was stopped twice by a lack of memory on the shared machine (2.7 GB reached while reading the netlist), so the check has not run and counts as failed. The reset check from X in Icarus Verilog passed on the same netlist (Verification, Gate-level checks).
 - Layout: no block has been laid out whole. The L1 default is about 246,000 cells, past the 40,000 at which units are laid out one by one. Two L1 units have been routed, the tag array (on RTL that has changed since) and the MSHR file (on 3e7ebd1, ``doc/timing.rst``). The L1 snoop unit (``dz_snoop_build``) was taken through synthesis, placement and global route on 489f160 and stopped in its first detailed-route pass (60% done, 2,009 violations, 50 minutes in) to free the memory of the machine, which the test builds beside it needed. Global placement with estimated wires was run for seven L1 units (see the placement line above). The replay queue, store-merge buffer, main pipe and L2 main pipe were not placed, and the main pipe needed 12% utilization for its 5,484 pins in an earlier attempt. ``dz_ace_bypass``, ``dz_pipe_core_if``, ``dz_amo_unit``, ``dz_maint_engine`` and ``dz_apb_regs`` have no layout wrapper yet, and the data array (about 62,000 cells) must be split first. The netlist checks (the synthesized L1 in one top-level test, and reset from X in Icarus Verilog) have no make target yet.
 - CI time: the last ``.ci/run`` in a fresh clone with an empty HOME took 22 min 50 s on the 8-core machine with nothing else running (a842259, 142 CPU-minutes). The 2-core run (``taskset -c 0,1``) was made on 489f160 and took 90 min 13 s for 140 CPU-minutes, with test builds on the other cores. It was not repeated on the final tree, whose CPU time is 2% higher, so the 2-core figure of this tree is estimated, not measured. The L1 and L2 testbench builds are now the largest part (52 CPU-minutes), then the unit tests (31) and the top-level runs (29). The unit testbenches have since been moved to ``-O0`` in one file with coverage on the RTL only (Verification, Build options), which took three unit tests from 74.9 s to 22.6 s of CPU time. ``make ci`` has not been run with that change, so its CPU time for the whole run is not measured.
 - Line and branch coverage is read by ``make ci`` from the builds of ``make test`` for both variants and fails the run below 90% of lines or branches (``COVERAGE_KNOWN`` in the Makefile is empty). Verilator counts no points on continuous assignments, so the figures cover procedural code only, and toggle coverage was not measured.
 - The RACK bound of the specification (RACK and WACK) is asserted in the ACE master of every L1 simulation, from the ports' handshakes, and the testbench's ACE checker holds every read of an L1 to it in every top-level test. It stands in at the ports for the MSHR retirement bound of the pipeline model (4 cycles), which is far tighter and is asserted only in the MSHR file, so a retirement a few cycles late is not caught at the ports. Fill writes and MakeUnique installs now wait at most 18 and 28 cycles for room in the bank write queues, and a posted repair that has waited 8 cycles goes ahead of one install. The bound of 6 *D* + 13 cycles was worked out before these waits existed and has not been worked out again with them, so it is checked by the assertion and the checker in every run but not shown by argument.
-- The snoop unit with fewer CD line buffers than AC slots, as every L1 build has it, is checked by ``make formal`` only to a depth of 13 cycles, at three slots with two buffers. The unbounded run of that size was stopped undecided after 30 minutes of wall clock (8 minutes of CPU time), so it stays in the extended set (formal proofs, Snoop unit).
+- The snoop-unit proofs run with fewer CD line buffers than AC slots (``MaxLines`` below the slot count), a case no shipped build has since every slot got its own buffer. ``make formal`` checks it only to a depth of 13 cycles, at three slots with two buffers, and the proofs tie the parked-answer, lock and window inputs of the L1 off, so the parked answers are checked by the top-level tests alone (formal proofs, Snoop unit).
 - The MSHR file, eviction buffer, snoop unit, ACE bypass and ACE master are wired once, in ``dz_cache_outer``, which both tops instantiate. The arrays, the pipes and their wiring are still written out in each top, and the L2 main pipe (``dz_pipe_l2_main_lookup.sv``) repeats parts of the lookup of the L1 main pipe (``duplicates`` lists them).
 - The L2 rumur model has one line, so the design-review case R7 (releases stuck behind acquires of other lines) is not model-checked, and it has no errors, reset, CBOs or uncached accesses (``doc/protocol_model.rst``).
 - The L2 testbench judges inclusion from the ports only. A clean line can leave an L2 without an ACE transaction, so an L1 that keeps a line its L2 dropped silently is seen only at the next snoop, writeback or grant of that line. DVM messages, APB flushes under traffic, bus errors and array flips come only from the ``stress`` runs. CI runs one 10,000-operation seed per build (``l2tb_stress_mix_b1_s10100``, ``l2tb_stress_reset_b3_s32100``, ``l2tb_stress_mix_b5_s50100``), and its other stress seeds run 100 to 2,000 operations per L1 (the other 10,000-operation seeds are in the sweep list). The ECC tests find a line's way by matching its latest data in the data RAMs, and they take the data bits of each 72-bit code word to be its low 64 bits. The longer random runs (2,000 to 4,000 operations per L1) were made at build 1 with two L2s and build 5 with four L2s only. Build 3 runs 250 operations per L1, and no other L2 count was run at builds 1 and 5.

@@ -87,7 +87,7 @@ Every figure below was printed by the make target in its row, at the default bui
 | mutant rows killed, or proved equivalent with at most two waived | all 30 | 29 killed by their tests, row 11 proved equivalent and waived, on commit 8c18455 | `make mutants`, `make formal` (`equiv.row11`) |
 | SymbiYosys tasks decided | every task | 22 of 22 passed on commit 8c18455, one of them bounded (`snoop.bmc_s3l2`, depth 13 cycles) | `make formal` |
 
-The missed figures are in `doc/known_issues.rst`. Five units have been routed, each meeting 2.5 ns at both corners after detailed route with no router DRC violation and no unrouted net (`make pnr`, `doc/timing.rst`): the L1 tag array (RTL of f4092e8, setup +418.6 ps at WC, hold +36.9 ps), the MSHR file (RTL of 3e7ebd1, setup +224.5 ps at WC, hold +28.5 ps), the eviction buffer (RTL of 5e1b798, setup +345.9 ps at WC, hold +33.5 ps) the ACE master at the L1 default (RTL of 5e1b798, setup +233.8 ps at WC, hold +20.5 ps) and the snoop unit at the L1 default (RTL of 5e1b798, before its DVM Sync change, setup +867.4 ps at WC, hold +23.9 ps). Global placement (`make pnr PNR_STAGE=gp`, wires estimated from the placement, before timing repair) has been run unit by unit at the L1 default for the bank write queue (+1,003.3 ps), snoop unit (+797.2 ps), tag array (+503.2 ps), eviction buffer (+374.8 ps), MSHR file (+314.2 ps), load pipe (+237.4 ps) and ACE master (+217.2 ps), the last two under the 250 ps margin we keep at that stage. The ACE master's worst path, combinational from input to output port, has since been cut in the RTL (b26bbc2, measured by unit synthesis in `doc/timing.rst`, not placed again). The load pipe's has not (`doc/known_issues.rst`). The main pipe, replay queue, store-merge buffer and L2 main pipe have not been placed (`doc/timing.rst`).
+The missed figures are in `doc/known_issues.rst`. With `rst_ni` of each unit timed as a synchronous input and recovery and removal checked after route, three units meet 2.5 ns at both corners after detailed route, with no router DRC violation and no unrouted net (`make pnr`, `doc/timing.rst`): the L1 tag array (setup +414.8 ps at WC, hold +30.6 ps, recovery +1,808.8 ps, removal +67.3 ps, flow of 44a2a71), the MSHR file (+187.6 / +22.6 / +1,609.1 / +63.8 ps, flow of a0fe45a) and the ACE master at the L1 default (+206.3 / +21.5 / +1,642.8 / +62.3 ps, flow of a0fe45a). The store-merge buffer, laid out for the first time, routes cleanly but fails setup at WC by -31.9 ps on its combinational lookup path from input to output port. The eviction buffer and the snoop unit were routed clean on 5e1b798 with `rst_ni` as a false path, and their RTL has changed since. Global placement (`make pnr PNR_STAGE=gp`, wires estimated from the placement, before timing repair) has been run unit by unit at the L1 default for the bank write queue (+1,003.3 ps), snoop unit (+797.2 ps), tag array (+503.2 ps), eviction buffer (+374.8 ps), MSHR file (+314.2 ps), load pipe (+237.4 ps) and ACE master (+217.2 ps), the last two under the 250 ps margin we keep at that stage. The main pipe, replay queue and L2 main pipe have not been placed (`doc/timing.rst`).
 
 ## Build and test
 
@@ -102,7 +102,7 @@ make ci
 - `make test` runs every test in `dv/**/tests.list` and prints `N passed, N failed`. Tests marked `known` are listed in `doc/known_issues.rst` and don't fail the run.
 - `make sweep` (or `make sweep-l1`, `make sweep-l2`) runs the longer seeds kept outside CI, listed in `dv/tests/sweep.list` and `dv/l2tb/sweep.list`. `SEEDS=FIRST:LAST` reruns each selected test over a seed range and `TESTS=REGEX` selects tests by name.
 - `make elab` reads each build with Yosys and fails on an unintended latch, a combinational loop, or an undriven or multiply driven net.
-- `make formal` runs the SymbiYosys proofs (`doc/formal.rst`) and `make mutants` the planted-fault runs (`doc/mutants.rst`). `make coverage` runs `make test` with coverage builds and prints the coverage of each variant, `make model` runs the rumur protocol models, and `make synth` and `make pnr` the OpenROAD flow on ASAP7. The L1 default build is about 237,000 cells, past 40,000, so `make pnr` lays the L1 out unit by unit at the default build from one configuration and constraint file (see `doc/timing.rst`). Of the units, the L1 tag array and the MSHR file have been taken through the whole layout flow so far.
+- `make formal` runs the SymbiYosys proofs (`doc/formal.rst`) and `make mutants` the planted-fault runs (`doc/mutants.rst`). `make coverage` runs `make test` with coverage builds and prints the coverage of each variant, `make model` runs the rumur protocol models, and `make synth` and `make pnr` the OpenROAD flow on ASAP7. The L1 default build is about 237,000 cells, past 40,000, so `make pnr` lays the L1 out unit by unit at the default build from one configuration and constraint file (see `doc/timing.rst`). `doc/timing.rst` lists the units taken through the whole layout flow.
 - `make netlist` runs the gate-level checks on the L1 default netlist that `make synth` leaves: reset from X in Icarus Verilog, with every handshake output required to be known, and `top_ld_miss_hit` in Verilator (Verification, Gate-level checks).
 
 The specification is `doc/interface.rst`. The design notes are in `doc/architecture.rst`, the review findings in `doc/design_review.rst`, and the verification plan in `doc/verification.rst`.

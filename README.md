@@ -82,10 +82,10 @@ Every figure below was printed by the make target in its row, at the default bui
 | L1 default netlist started from X in Icarus Verilog, handshake outputs known in and after reset | every one | met: 34,238 output bits over 2,014 cycles, none X or Z (netlist of 0de5765) | `make netlist` |
 | L1 default netlist passes one top-level test (`top_ld_miss_hit`) in Verilator | passes | not run, so failed: the build ran out of memory on the shared machine | `make netlist` |
 | worst setup slack at 2.5 ns, L2 default, slow corner, after synthesis (no wires) | 0 ps or better | -2,407.5 ps as synthesized and -485.2 ps after the resizer pass (438,866 cells) on RTL of commit 28d8e6d, from the tag RAM through the 8-way compare and PLRU tree of the main pipe's stage 2 (missed after two attempts; -2,810.9 ps on 9a83027) | `make synth` |
-| `.ci/run` wall clock on 8 cores / on 2 cores | about 30 min / within 100 min | 18 min 52 s on 8 cores (tree 9d7bba6, 95 CPU-minutes, 381 passed, 0 failed, 29 of 29 CI mutants killed, 22 of 22 formal tasks), in a fresh clone with an empty HOME beside a layout job; 90 min 13 s on 2 cores on the older tree 489f160 (`taskset -c 0,1`, 140 CPU-minutes), not measured on 2 cores since | `make ci` |
-| line / branch coverage of each variant's file list, every shipped build, all tests of `make test` | 90% / 90% | L1 93.0% / 97.7%, L2 92.3% / 98.0% on RTL of commit 3677a53 (procedural code only, Verilator puts no points on continuous assignments) | `make ci`, `make coverage` |
-| mutant rows killed, or proved equivalent with at most two waived | all 30 | 29 killed by their tests, row 11 proved equivalent and waived, on commit 8c18455 | `make mutants`, `make formal` (`equiv.row11`) |
-| SymbiYosys tasks decided | every task | 22 of 22 passed on commit 8c18455, one of them bounded (`snoop.bmc_s3l2`, depth 13 cycles) | `make formal` |
+| `.ci/run` wall clock on 8 cores / on 2 cores | about 30 min / within 100 min | 16 min 42 s on 8 cores (tree e5fa117, 93 CPU-minutes, 402 passed, 0 failed, 8 listed known failures, 29 of 29 CI mutants killed, formal passed), in a fresh clone with an empty HOME with nothing else running; 90 min 13 s on 2 cores on the older tree 489f160 (`taskset -c 0,1`, 140 CPU-minutes), not measured on 2 cores since. A run of the same tree beside three layout jobs failed on build CPU budgets and the 900 s limit of `equiv.row11`, because the machine ran out of memory and system time inflated the CPU figures | `make ci` |
+| line / branch coverage of each variant's file list, every shipped build, all tests of `make test` | 90% / 90% | L1 93.2% / 97.9%, L2 92.4% / 98.0% on RTL of commit e5fa117 (procedural code only, Verilator puts no points on continuous assignments) | `make ci`, `make coverage` |
+| mutant rows killed, or proved equivalent with at most two waived | all 30 | 29 killed by their tests, row 11 proved equivalent and waived, on commit e5fa117 | `make mutants`, `make formal` (`equiv.row11`) |
+| SymbiYosys tasks decided | every task | 22 of 22 passed on commit e5fa117, one of them bounded (`snoop.bmc_s3l2`, depth 13 cycles) | `make formal` |
 
 The missed figures are in `doc/known_issues.rst`. With `rst_ni` of each unit timed as a synchronous input and recovery and removal checked after route, three units meet 2.5 ns at both corners after detailed route, with no router DRC violation and no unrouted net (`make pnr`, `doc/timing.rst`): the L1 tag array (setup +414.8 ps at WC, hold +30.6 ps, recovery +1,808.8 ps, removal +67.3 ps, flow of 44a2a71), the MSHR file (+187.6 / +22.6 / +1,609.1 / +63.8 ps, flow of a0fe45a) and the ACE master at the L1 default (+206.3 / +21.5 / +1,642.8 / +62.3 ps, flow of a0fe45a). The store-merge buffer, laid out for the first time, routes cleanly but fails setup at WC by -31.9 ps on its combinational lookup path from input to output port. The eviction buffer and the snoop unit were routed clean on 5e1b798 with `rst_ni` as a false path, and their RTL has changed since. Global placement (`make pnr PNR_STAGE=gp`, wires estimated from the placement, before timing repair) has been run unit by unit at the L1 default for the bank write queue (+1,003.3 ps), snoop unit (+797.2 ps), tag array (+503.2 ps), eviction buffer (+374.8 ps), MSHR file (+314.2 ps), load pipe (+237.4 ps) and ACE master (+217.2 ps), the last two under the 250 ps margin we keep at that stage. The main pipe, replay queue and L2 main pipe have not been placed (`doc/timing.rst`).
 

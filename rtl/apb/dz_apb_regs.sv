@@ -220,6 +220,7 @@ module dz_apb_regs #(
   logic [         NumClasses-1:0] err_clear;
   logic [         NumClasses-1:0] err_set;
   logic                           log_valid_q;
+  logic                           log_free;
   logic [             PaBits-1:0] log_addr_q;
   logic [                   15:0] log_syndrome_q;
   logic [                    2:0] log_class_q;
@@ -240,6 +241,9 @@ module dz_apb_regs #(
       .valid_o (any_event)
   );
 
+  // A write that clears the last set status bit frees the log for an event in its own cycle
+  assign log_free = !log_valid_q || (err_status_q & ~err_clear) == '0;
+
   // Events other than the one captured overflow the log
   assign extra_events = (err_valid_i & ~first_event) != '0;
 
@@ -254,7 +258,7 @@ module dz_apb_regs #(
         end
       end
     end
-    if ((any_event && log_valid_q) || extra_events) begin
+    if ((any_event && !log_free) || extra_events) begin
       err_set[ErrOverflow] = 1'b1;
     end
   end
@@ -273,7 +277,7 @@ module dz_apb_regs #(
       err_status_q <= err_status_d;
 
       // The log frees once every status bit is cleared
-      if (any_event && !log_valid_q) begin
+      if (any_event && log_free) begin
         log_valid_q <= 1'b1;
       end else if (err_status_d == '0) begin
         log_valid_q <= 1'b0;
@@ -292,7 +296,7 @@ module dz_apb_regs #(
 
   // Log payload is data only; it is read only while log_valid_q is set
   always_ff @(posedge clk_i) begin
-    if (any_event && !log_valid_q) begin
+    if (any_event && log_free) begin
       for (int unsigned index = 0; index < NumErrors; index++) begin
         if (first_event[index]) begin
           log_addr_q     <= err_addr_i[index];

@@ -52,6 +52,9 @@ Unit testbenches
    * - ``dv/unit/ace_ic``
      - the behavioral interconnect itself
      - scripted masters against its own rules
+   * - ``dv/unit/apb``
+     - APB registers and error log
+     - the register map, PSTRB, PSLVERR, the flush command, CE_COUNT and the interrupt (``apb_regs_*``), and the capture of an error event one cycle before, in and one cycle after the write that clears the last ERR_STATUS bit, with two events in that cycle and with a write that leaves a bit set, in both variants (``apb_errlog_*``)
 
 Top-level testbench
 ===================

@@ -948,6 +948,201 @@
       measure("r_channel_utilization_after_start", later, 0.85, 1'b1);
     endtask
 
+    // WRITE STREAM
+    // Stores to consecutive new lines of a few sets, one word each, so that every fill after
+    // the first ways x sets lines evicts a dirty line. Every ready is high, reads take 60 cycles
+    // and every B comes 20 cycles after the last W beat, unless plusargs set other latencies.
+    // No figure of the specification binds write or store-miss throughput, so the W-channel
+    // share, the AW spacing and the store rate are printed. The test checks the write rule of
+    // Snoops at every AWVALID, that every line that cannot stay resident is written back, memory
+    // at the end and progress.
+    longint wstream_aw[$];          // AW handshakes of WriteBacks
+    longint wstream_w[$];           // W handshakes
+    longint wstream_aw_to_w_sum;    // AW handshake to the first W beat of the same write
+    longint wstream_aw_to_w_count;
+    longint wstream_w_to_aw[$];     // last W beat of a write to the AW handshake of the next
+    int     wstream_evicts;
+    bit     wstream_on;
+
+    task write_stream_watch();
+      longint data_aw[$];      // AW cycle of each write whose last W beat is still to come
+      bit     data_wb[$];      // that write is a WriteBack or WriteClean
+      int     w_ahead;         // last W beats sent before their AW handshake
+      int     beats;           // W beats of the oldest such write so far
+      bit     offered;         // AWVALID already checked for the write now offered
+      longint last_w_end;
+      last_w_end = -1;
+      w_ahead = 0;
+      beats = 0;
+      offered = 0;
+      while (wstream_on) begin
+        @(posedge clk);
+
+        // A write is offered to AW only when every earlier WriteBack and WriteClean has sent its
+        // last W beat. A last beat in the cycle in which AWVALID rises counts as sent.
+        if (ace_req[0].aw_valid && !offered) begin
+          int pending;
+          pending = 0;
+          foreach (data_wb[i]) begin
+            if (data_wb[i] && !(i == 0 && ace_req[0].w_valid && ace_rsp[0].w_ready &&
+                                ace_req[0].w.last)) begin
+              pending++;
+            end
+          end
+          if (pending != 0) begin
+            fail($sformatf("AWVALID of AWSNOOP %b to 0x%0h while %0d earlier WriteBacks or WriteCleans have not sent their last W beat",
+                           ace_req[0].aw.snoop, ace_req[0].aw.addr, pending));
+          end
+          offered = 1;
+        end
+
+        if (ace_req[0].w_valid && ace_rsp[0].w_ready) begin
+          wstream_w.push_back(longint'(cycle));
+          if (data_aw.size() != 0 && beats == 0) begin
+            wstream_aw_to_w_sum += longint'(cycle) - data_aw[0];
+            wstream_aw_to_w_count++;
+          end
+          beats++;
+          if (ace_req[0].w.last) begin
+            if (data_aw.size() != 0) begin
+              void'(data_aw.pop_front());
+              void'(data_wb.pop_front());
+            end else begin
+              w_ahead++;
+            end
+            beats = 0;
+            last_w_end = longint'(cycle);
+          end
+        end
+
+        if (ace_req[0].aw_valid && ace_rsp[0].aw_ready) begin
+          offered = 0;
+          if (ace_req[0].aw.snoop == AwSnoopEvict) begin
+            wstream_evicts++;
+          end
+          if (ace_req[0].aw.snoop == AwSnoopWriteBack) begin
+            if (wstream_aw.size() != 0 && last_w_end >= wstream_aw[$]) begin
+              wstream_w_to_aw.push_back(longint'(cycle) - last_w_end);
+            end
+            wstream_aw.push_back(longint'(cycle));
+          end
+          if (ace_req[0].aw.snoop != AwSnoopEvict) begin
+            if (w_ahead != 0) begin
+              w_ahead--;
+            end else begin
+              data_aw.push_back(longint'(cycle));
+              data_wb.push_back(ace_req[0].aw.snoop inside {AwSnoopWriteBack, AwSnoopWriteClean});
+            end
+          end
+        end
+      end
+    endtask
+
+    function addr_t write_stream_line(int k, int sets_used);
+      return StreamBase + addr_t'((k % sets_used) * LineBytes) +
+             addr_t'((k / sets_used) * SetStride);
+    endfunction
+
+    task t_write_stream();
+      int lines;
+      int sets_used;
+      int read_latency;
+      int b_latency;
+      int words;
+      int resident;
+      int aw_at_once;
+      dz_tb_txn stores[$];
+      longint store_span;
+      longint aw_min;
+      longint aw_max;
+      real w_share;
+      real aw_mean;
+      real aw_to_w;
+      real w_to_aw;
+      lines = 1100;
+      sets_used = 4;
+      read_latency = 60;
+      b_latency = 20;
+      void'($value$plusargs("wstream_lines=%d", lines));
+      void'($value$plusargs("wstream_sets=%d", sets_used));
+      void'($value$plusargs("wstream_read_lat=%d", read_latency));
+      void'($value$plusargs("wstream_b_lat=%d", b_latency));
+      words = LineBytes / 8;
+      resident = Cfg.ways * sets_used;
+      u_ic.set_mode_fixed(read_latency);
+      u_ic.b_lat_min = b_latency;
+      u_ic.b_lat_max = b_latency;
+      for (int k = 0; k < lines; k++) begin
+        init_line(write_stream_line(k, sets_used), 1'b1);
+      end
+
+      wstream_aw.delete();
+      wstream_w.delete();
+      wstream_w_to_aw.delete();
+      wstream_aw_to_w_sum = 0;
+      wstream_aw_to_w_count = 0;
+      wstream_evicts = 0;
+      wstream_on = 1;
+      fork
+        write_stream_watch();
+      join_none
+      for (int k = 0; k < lines; k++) begin
+        stores.push_back(st(0, DZ_ST_STORE, write_stream_line(k, sets_used) +
+                            addr_t'((k % words) * 8)));
+      end
+      wait_idle(0);
+      fence(0);
+      wait_all_idle();
+      cycles(4);
+      wstream_on = 0;
+
+      // Every line was dirtied once and never read again, and at most ways x sets of them fit
+      if (wstream_aw.size() < lines - resident || wstream_aw.size() > lines) begin
+        fail($sformatf("write stream of %0d lines over %0d sets of %0d ways gave %0d WriteBacks, expected %0d to %0d",
+                       lines, sets_used, Cfg.ways, wstream_aw.size(), lines - resident, lines));
+      end
+      if (wstream_aw.size() < 1000) begin
+        fail($sformatf("write stream gave %0d WriteBacks, at least 1000 are needed to measure",
+                       wstream_aw.size()));
+        return;
+      end
+
+      // Figures
+      w_share = real'(wstream_w.size()) / real'(wstream_w[$] - wstream_w[0] + 1);
+      aw_mean = real'(wstream_aw[$] - wstream_aw[0]) / real'(wstream_aw.size() - 1);
+      aw_min = wstream_aw[1] - wstream_aw[0];
+      aw_max = aw_min;
+      for (int i = 2; i < wstream_aw.size(); i++) begin
+        longint gap;
+        gap = wstream_aw[i] - wstream_aw[i-1];
+        aw_min = (gap < aw_min) ? gap : aw_min;
+        aw_max = (gap > aw_max) ? gap : aw_max;
+      end
+      aw_to_w = (wstream_aw_to_w_count == 0) ? 0.0 :
+                real'(wstream_aw_to_w_sum) / real'(wstream_aw_to_w_count);
+      w_to_aw = 0.0;
+      aw_at_once = 0;
+      foreach (wstream_w_to_aw[i]) begin
+        w_to_aw += real'(wstream_w_to_aw[i]);
+        aw_at_once += (wstream_w_to_aw[i] == 1) ? 1 : 0;
+      end
+      if (wstream_w_to_aw.size() != 0) begin
+        w_to_aw /= real'(wstream_w_to_aw.size());
+      end
+      store_span = stores[$].issue_cycle - stores[0].issue_cycle + 1;
+      $display("WRITE STREAM %0d lines over %0d sets, %0d-cycle reads, B %0d cycles after the last W beat: %0d stores in %0d cycles (%.4f per cycle), %0d ReadUnique, %0d MakeUnique",
+               lines, sets_used, read_latency, b_latency, lines, store_span,
+               real'(lines) / real'(store_span), txn_count(0, "ReadUnique"),
+               txn_count(0, "MakeUnique"));
+      $display("WRITE STREAM %0d WriteBacks, %0d Evicts, %0d W beats in %0d cycles from the first to the last W beat (%.4f)",
+               wstream_aw.size(), wstream_evicts, wstream_w.size(), wstream_w[$] - wstream_w[0] + 1,
+               w_share);
+      $display("WRITE STREAM AW handshake to the next: mean %.2f, min %0d, max %0d cycles; AW handshake to its first W beat: mean %.2f; last W beat to the next AW handshake: mean %.2f over %0d writes, %0d of them 1 cycle",
+               aw_mean, aw_min, aw_max, aw_to_w, w_to_aw, wstream_w_to_aw.size(), aw_at_once);
+      u_ic.set_mode_fast();
+      final_check();
+    endtask
+
     function int worst_snoop(int c);
       int worst;
       worst = -1;
@@ -1743,6 +1938,7 @@
         "reset":                t_reset();
         "stream":               t_stream();
         "stream_sustained":     t_stream_sustained();
+        "write_stream":         t_write_stream();
         "snoop_idle":           t_snoop_idle();
         "snoop_busy":           t_snoop_busy();
         "snoop_busy_write":     t_snoop_busy_write();

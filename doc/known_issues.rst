@@ -58,7 +58,7 @@ Cover points not hit
 Not built or not measured
 =========================
 
-- L1 snoops at a write in flight (design review, L1 snoops at a write in flight): the hold of new atomics while a snoop waits for one (F1) and the AC order of snoops of one line (F2) are reached only by the random runs and ``top_rule_busy_cr``. No directed test keeps a stream of atomics of one line queued or sends two snoops of a line around a lock. A write is offered to AW only after earlier writes have sent their W beats, which keeps the write-in-flight bound but serializes AW behind W; its cost in write throughput was not measured.
+- L1 snoops at a write in flight (design review, L1 snoops at a write in flight): the hold of new atomics while a snoop waits for one (F1) and the AC order of snoops of one line (F2) are reached only by the random runs and ``top_rule_busy_cr``. No directed test keeps a stream of atomics of one line queued or sends two snoops of a line around a lock. A write is offered to AW only after earlier writes have sent their W beats, which keeps the write-in-flight bound but serializes AW behind W. ``top_write_stream`` measures its cost (verification notes, Write stream): back-to-back writes of four beats are 5 cycles apart, and under a stream of dirty victims with 60-cycle reads the reads, not this rule, set the rate.
 - Error log: the specification captures an event that comes in the same cycle as the write that clears the last ERR_STATUS bit, but the L1 and L2 register blocks still see the old log as valid in that cycle, so the event sets its class bit and OVERFLOW and the log keeps the old entry. Found by reading, no test covers it, and neither the sentence nor the RTL has been changed.
 
 - L1 seed sweep: 50 seeds of every full-length line of ``dv/tests/sweep.list`` at builds 0, 2, 4, 6 and 7, with prefetching off and on and bus errors on, have not been run. Past the earlier sweeps (seeds 1 to 3 and 2001 to 2005 of these lines, and 3001 to 3010 of the shorter ones), seeds 3101 to 3105 ran at builds 6 and 7 and seed 3101 at builds 0, 2 and 4 on 0de5765, and seeds 3201 to 3210 at builds 0 and 2 and 3201 to 3207 at builds 4, 6 and 7 on 28d8e6d. Every run passed (verification notes, Seed sweep). The whole sweep would take about 16 CPU-hours.

@@ -1045,8 +1045,45 @@ Measurements
    * - strided dependent GetShared stream at the L2, prefetching off and on
      - no target, printed in cycles, some lines read early only with prefetching on
      - ``l2tb_pf_stream_b1``
+   * - write throughput under a stream of dirty victims, 60-cycle reads, B 20 cycles after the last W beat
+     - no target, printed in cycles
+     - ``top_write_stream``, ``top_b2_write_stream``
 
 The results as measured are in the README. Each test prints its figure against the target and fails when the target is missed.
+
+Write stream
+------------
+
+The eviction buffer offers a write to AW only when every earlier WriteBack and WriteClean has sent its last W beat (specification, Where snoops meet local requests). ``write_stream`` measures what that costs. Core 0 stores one word into each of 1,100 new lines that map to four sets, so every fill after the first ways x 4 lines evicts a dirty line, with every ready high, 60-cycle reads and every B 20 cycles after the last W beat. No figure of the specification binds write or store-miss throughput, so the test prints its figures and checks only what the specification states: the write rule above at every AWVALID, at least one WriteBack for every line that cannot stay resident, the final memory image and progress. We checked that the rule check fires by running it once with a last W beat in the cycle before AWVALID counted as not sent, which failed the 531 writes that came at that earliest cycle.
+
+On the RTL of 4d14a9a (``python3 scripts/run_tests.py -j 2 -k 'write_stream$'``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - WriteBacks
+     - Stores per cycle
+     - W-channel cycles with a beat, first to last W beat
+     - AW handshake to the next, mean (min, max)
+     - Last W beat to the next AW handshake, mean
+   * - 0
+     - 1,084
+     - 0.094 (1,100 in 11,662 cycles)
+     - 37.7% (4,336 beats in 11,501 cycles)
+     - 10.62 (5, 33) cycles
+     - 6.62 cycles
+   * - 2
+     - 1,092
+     - 0.024 (1,100 in 45,558 cycles)
+     - 9.7% (4,368 beats in 45,245 cycles)
+     - 41.47 (6, 77) cycles
+     - 37.47 cycles
+
+- The first W beat of every write follows its AW handshake by one cycle, and the next AW comes one cycle after the last W beat at the earliest. Back-to-back writes of four beats are therefore 5 cycles apart, and the W channel carries at most 80% of cycles at build 0. 531 of the 1,083 build-0 writes came at that earliest cycle.
+- At build 0 the reads set the rate, not the write rule. With B 2 cycles after the last W beat (``+wstream_b_lat=2``) the figures stay the same. With 3-cycle reads (``+wstream_read_lat=3``) they rise to 0.116 stores per cycle, 45.8% and 8.74 cycles between AWs, and with 3-cycle reads and B after 2 cycles to 0.145, 57.6% and 6.95 cycles, still short of the 5-cycle floor.
+- At build 2 a line takes about 41 cycles, which fits two misses of about 83 cycles in flight at a time. With 3-cycle reads it is 0.055 stores per cycle and 22.1% of W cycles.
+- With 3-cycle reads at build 0 some lines are fetched with ReadUnique, leave with Evict before their store is written, and are fetched again (7 Evicts and 1,107 reads with B 20, 27 and 1,127 with B 2). In the first run line 0x100c080 (the 15th store) was read at cycles 338, 9,142 and 9,807 and left with Evict at 483 and 9,238, so its store was performed only after cycle 9,807, near the end of the stream, while later stores of its set went ahead. The specification bounds no such wait, so the test does not fail on it, and the runs at 60-cycle reads show none.
 
 Line and branch coverage
 ========================

@@ -126,6 +126,7 @@ module dz_tb_ace_ic #(
     bit          dvm;
     bit          dvm_sync;
     logic [4:0]  cr;
+    int unsigned raw_id;
   endclass
 
   class w_beat;
@@ -149,7 +150,19 @@ module dz_tb_ace_ic #(
     bit         took_dirty;
     bit         error;
     longint     cycle;
+    bit         has_data;
+    line_t      data;
   } phantom_rec_t;
+
+  // Answer of a raw snoop, for tests that check the CR and CD of each
+  typedef struct {
+    int unsigned id;
+    int unsigned master;
+    addr_t       line;
+    logic [3:0]  snoop;
+    logic [4:0]  cr;
+    line_t       data;
+  } raw_rec_t;
 
   // Error event record
   typedef struct {
@@ -238,6 +251,8 @@ module dz_tb_ace_ic #(
   longint      stat_beats[NumMasters];
   snoop_stat_t snoop_stats[NumMasters][$];
   phantom_rec_t phantom_log[$];
+  raw_rec_t    raw_log[$];
+  int unsigned raw_count = 0;
   err_rec_t    err_log[$];
   err_rec_t    err_acked[$];   // failed coherent reads, at their RACK
   longint      reads_done[NumMasters];
@@ -881,7 +896,17 @@ module dz_tb_ace_ic #(
   function automatic void snoop_done(snoop_txn snp, line_t data);
     read_txn txn;
     txn = snp.parent;
-    if (txn == null) return;
+    if (txn == null) begin
+      raw_rec_t rec;
+      rec.id     = snp.raw_id;
+      rec.master = snp.master;
+      rec.line   = snp.addr;
+      rec.snoop  = snp.snoop;
+      rec.cr     = snp.cr;
+      rec.data   = snp.cr[dz_pkg::CrDataTransfer] ? data : '0;
+      raw_log.push_back(rec);
+      return;
+    end
     txn.cr_or |= snp.cr;
     if (snp.cr[dz_pkg::CrError]) txn.cr_error = 1'b1;
     if (snp.cr[dz_pkg::CrPassDirty]) begin
@@ -941,6 +966,8 @@ module dz_tb_ace_ic #(
       rec.took_dirty = dirty;
       rec.error      = txn.cr_error;
       rec.cycle      = cycle;
+      rec.has_data   = txn.have_data;
+      rec.data       = txn.have_data ? txn.snoop_data : '0;
       phantom_log.push_back(rec);
       if (dirty && !txn.cr_error) mem[txn.line] = txn.snoop_data;
       if (txn.phantom_has_write) mem[txn.line] = txn.phantom_write;
@@ -1049,7 +1076,8 @@ module dz_tb_ace_ic #(
   endtask
 
   // One snoop to one master outside any transaction round. Tests use it to keep several
-  // snoops of one line queued at a cache, which the rounds never do.
+  // snoops of one line queued at a cache, which the rounds never do. Its answer goes to
+  // raw_log under the index of raw_count at the call, and dirty data passed with it is lost.
   task automatic raw_snoop(int unsigned master, addr_t addr, logic [3:0] snoop);
     snoop_txn snp;
     snp            = new();
@@ -1057,6 +1085,8 @@ module dz_tb_ace_ic #(
     snp.addr       = line_of(addr);
     snp.snoop      = snoop;
     snp.send_cycle = cycle;
+    snp.raw_id     = raw_count;
+    raw_count++;
     ac_q[master].push_back(snp);
   endtask
 

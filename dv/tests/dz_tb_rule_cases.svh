@@ -2319,6 +2319,9 @@
         "rule_sc_lr_same_cycle": t_rule_sc_lr_same_cycle();
         "rule_write_snoop_cr":  t_rule_write_snoop_cr();
         "rule_snoop_before_aw": t_rule_snoop_before_aw();
+        "rule_amo_stream_snoop": t_rule_amo_stream_snoop();
+        "rule_snoop_order_lock": t_rule_snoop_order_lock();
+        "rule_clean_snoop_ue":  t_rule_clean_snoop_ue();
         default:               fail($sformatf("unknown test %s", name));
       endcase
     endtask

@@ -474,6 +474,7 @@
     `include "dz_tb_model_cases.svh"
     `include "dz_tb_rule_cases.svh"
     `include "dz_tb_rule_write_cases.svh"
+    `include "dz_tb_rule_lock_cases.svh"
 
   endclass
 

@@ -316,9 +316,10 @@
 
     // TWO SNOOPS OF ONE LINE AROUND A LOCK
     // Core 0 holds line x UniqueDirty and keeps AMOs of its counter queued, in the second half
-    // behind an LR and SC. An older raw snoop of x comes in during an atomic, a CleanShared of a
-    // UniqueClean line y follows, and a younger snoop of x comes a swept number of cycles after
-    // the older one. Snoops of one line are decided in AC order, so the older one answers from
+    // behind an LR and SC. An older raw snoop of x comes in during an atomic, and a younger snoop
+    // of x a swept number of cycles after it. A CleanShared of a UniqueClean line y comes between
+    // them, or in every other block of rounds just after the younger one, because builds with
+    // two snoop entries take no third snoop while two wait. Snoops of one line are decided in AC order, so the older one answers from
     // UniqueDirty, and the younger from the state the older left: SharedDirty after a ReadShared,
     // unless the line's upgrade had its R before the younger AC. The counter in the younger
     // snoop's data can never be older than in the older one's. The snoop types pass no dirtiness,
@@ -363,10 +364,13 @@
       shared_seen = 0;
       worst = -1;
 
-      for (int round = 0; round < 2 * 4 * Gaps; round++) begin
+      for (int round = 0; round < 4 * 4 * Gaps; round++) begin
         int combo;
         int gap;
         bit use_sc;
+        bit other_last;
+        int younger;
+        int other;
         int first_raw;
         longint start;
         logic [63:0] values[$];
@@ -382,10 +386,13 @@
         string what;
         combo = round % 4;
         gap = 2 + (round / 4) % Gaps;
-        use_sc = round >= 4 * Gaps;
-        what = $sformatf("round %0d (%s, then %s %0d cycles later, %s)", round,
+        use_sc = round >= 8 * Gaps;
+        other_last = (round / (4 * Gaps)) % 2 == 1;
+        younger = other_last ? 1 : 2;
+        other = other_last ? 2 : 1;
+        what = $sformatf("round %0d (%s, then %s %0d cycles later, %s, the other line %s)", round,
                          snoop_name(Older[combo]), snoop_name(Younger[combo]), gap,
-                         use_sc ? "SC" : "AMO");
+                         use_sc ? "SC" : "AMO", other_last ? "last" : "between");
 
         // x UniqueDirty before the snoops
         t = st(0, DZ_ST_AMO_ADD, counter, 3, 64'd1);
@@ -414,10 +421,17 @@
         cycles(round % 3);
         first_raw = int'(u_ic.raw_count);
         raw_snoop_outside_read(0, x, Older[combo]);
-        cycles(gap / 2);
-        raw_snoop_outside_read(0, y, AcSnoopCleanShared);
-        cycles(gap - gap / 2);
-        raw_snoop_outside_read(0, x, Younger[combo]);
+        if (other_last) begin
+          cycles(gap);
+          raw_snoop_outside_read(0, x, Younger[combo]);
+          cycles(1);
+          raw_snoop_outside_read(0, y, AcSnoopCleanShared);
+        end else begin
+          cycles(gap / 2);
+          raw_snoop_outside_read(0, y, AcSnoopCleanShared);
+          cycles(gap - gap / 2);
+          raw_snoop_outside_read(0, x, Younger[combo]);
+        end
 
         foreach (lock_txns[k]) begin
           wait_limit(lock_txns[k], 3000, what);
@@ -454,17 +468,17 @@
           if (snoop_pairs[i].ac >= start) pairs.push_back(snoop_pairs[i]);
         end
         if (pairs.size() != 3 || pairs[0].line != (x & ~addr_t'(LineBytes - 1)) ||
-            pairs[1].line != (y & ~addr_t'(LineBytes - 1)) ||
-            pairs[2].line != (x & ~addr_t'(LineBytes - 1))) begin
-          fail($sformatf("%s: %0d snoops seen at the port, expected x, y, x", what,
+            pairs[other].line != (y & ~addr_t'(LineBytes - 1)) ||
+            pairs[younger].line != (x & ~addr_t'(LineBytes - 1))) begin
+          fail($sformatf("%s: %0d snoops seen at the port, not in the order sent", what,
                          pairs.size()));
           continue;
         end
 
         // answers that fit the line at each snoop's turn
         expected[0] = UniqueDirtyRead;
-        expected[1] = UniqueCleanClean;
-        expected[2] = UniqueDirtyRead;
+        expected[other] = UniqueCleanClean;
+        expected[younger] = UniqueDirtyRead;
         if (Older[combo] == AcSnoopReadShared) begin
           longint upgrade_ar;
           longint upgrade_r;
@@ -479,13 +493,13 @@
             end
           end
           if (upgrade_ar >= 0) upgrade_r = r_last_of(0, upgrade_id, upgrade_ar);
-          if (upgrade_r >= 0 && upgrade_r < pairs[2].ac) begin
-            expected[2] = UniqueDirtyRead;
-          end else if (upgrade_r < 0 || upgrade_r > pairs[2].cr) begin
-            expected[2] = SharedDirtyRead;
+          if (upgrade_r >= 0 && upgrade_r < pairs[younger].ac) begin
+            expected[younger] = UniqueDirtyRead;
+          end else if (upgrade_r < 0 || upgrade_r > pairs[younger].cr) begin
+            expected[younger] = SharedDirtyRead;
           end else begin
             fail($sformatf("%s: R of the line's upgrade in cycle %0d, between the younger snoop's AC (%0d) and CR (%0d)",
-                           what, upgrade_r, pairs[2].ac, pairs[2].cr));
+                           what, upgrade_r, pairs[younger].ac, pairs[younger].cr));
           end
         end
         for (int k = 0; k < 3; k++) begin
@@ -495,12 +509,12 @@
                            pairs[k].resp, pairs[k].cr, expected[k]));
           end
         end
-        if (expected[2] == SharedDirtyRead) shared_seen++;
+        if (expected[younger] == SharedDirtyRead) shared_seen++;
 
         // the counter seen by the two snoops of x
         for (int k = 0; k < 2; k++) begin
           foreach (u_ic.raw_log[j]) begin
-            if (u_ic.raw_log[j].id == first_raw + 2 * k) begin
+            if (u_ic.raw_log[j].id == first_raw + ((k == 0) ? 0 : younger)) begin
               seen[k] = word_of_line(u_ic.raw_log[j].data, counter);
               break;
             end
@@ -514,7 +528,7 @@
           fail($sformatf("%s: counter %h in the older snoop's data and %h in the younger's, not in the order of the line's values (%p)",
                          what, seen[0], seen[1], values));
         end
-        if (expected[2] == SharedDirtyRead && seen[1] != seen[0]) begin
+        if (expected[younger] == SharedDirtyRead && seen[1] != seen[0]) begin
           fail($sformatf("%s: counter %h in the younger snoop's data of a SharedDirty line, %h in the older's",
                          what, seen[1], seen[0]));
         end
@@ -539,12 +553,12 @@
             fail($sformatf("%s: older snoop during an atomic, AC in cycle %0d, CR in cycle %0d, %0d cycles, over %0d",
                            what, pairs[0].ac, pairs[0].cr, latency, bound));
           end
-          if (pairs[2].ac < pairs[0].cr) locked++;
+          if (pairs[younger].ac < pairs[0].cr) locked++;
         end
-        if (pairs[2].ac < pairs[0].cr) reached++;
+        if (pairs[younger].ac < pairs[0].cr) reached++;
       end
       $display("SNOOP ORDER LOCK %0d of %0d rounds had the younger AC before the older CR, %0d of them with the older AC during an atomic; %0d younger snoops found the line SharedDirty; worst CR %0d cycles",
-               reached, 2 * 4 * Gaps, locked, shared_seen, worst);
+               reached, 4 * 4 * Gaps, locked, shared_seen, worst);
       if (locked == 0) begin
         fail("no younger snoop came while an older one of its line waited at an atomic, so the case was not reached");
       end

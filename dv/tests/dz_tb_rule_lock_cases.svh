@@ -582,7 +582,6 @@
       silent_poison = 1;
       u_ic.set_mode_fast();
       rule_watch_start();
-      $display("CLEAN SNOOP UE evict_entries %0d", Cfg.evict_entries);
       for (int round = 0; round < 4; round++) begin
         bit shared;
         addr_t x;

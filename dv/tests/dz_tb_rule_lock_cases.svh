@@ -238,24 +238,24 @@
         int n;
         n = 0;
         foreach (snoop_pairs[i]) begin
-          int latency;
+          int cr_cycles;
           snoop_pair_t p;
           p = snoop_pairs[i];
           if (p.line != x || p.ac < stream_start) continue;
-          latency = int'(p.cr - p.ac);
-          if (latency > worst_all) worst_all = latency;
-          if (latency > int'(BusyCrBound)) begin
+          cr_cycles = int'(p.cr - p.ac);
+          if (cr_cycles > worst_all) worst_all = cr_cycles;
+          if (cr_cycles > int'(BusyCrBound)) begin
             fail($sformatf("%s snoop of %h: AC handshake in cycle %0d, CR %b in cycle %0d, %0d cycles, over %0d",
-                           snoop_name(p.snoop), p.line, p.ac, p.resp, p.cr, latency, BusyCrBound));
+                           snoop_name(p.snoop), p.line, p.ac, p.resp, p.cr, cr_cycles, BusyCrBound));
           end
           if (p.ac < window_start) begin
             if (inside_atomic(atomics, p.ac)) begin
               met++;
-              if (latency > worst_met) worst_met = latency;
-              if (latency > int'(IdleCrBound)) waited++;
-              if (latency > int'(AtomicCrBound)) begin
+              if (cr_cycles > worst_met) worst_met = cr_cycles;
+              if (cr_cycles > int'(IdleCrBound)) waited++;
+              if (cr_cycles > int'(AtomicCrBound)) begin
                 fail($sformatf("%s snoop of %h during a queued stream of AMOs: AC handshake in cycle %0d, CR %b in cycle %0d, %0d cycles, over %0d",
-                               snoop_name(p.snoop), p.line, p.ac, p.resp, p.cr, latency,
+                               snoop_name(p.snoop), p.line, p.ac, p.resp, p.cr, cr_cycles,
                                AtomicCrBound));
               end
             end
@@ -289,13 +289,13 @@
             foreach (lrs[k]) begin
               if (p.ac >= lrs[k].rsp_cycle && p.ac <= scs[k].rsp_cycle) begin
                 held++;
-                if (latency > worst_held) worst_held = latency;
+                if (cr_cycles > worst_held) worst_held = cr_cycles;
                 break;
               end
             end
-            if (latency > window_bound) begin
+            if (cr_cycles > window_bound) begin
               fail($sformatf("%s snoop of %h behind an LR: AC handshake in cycle %0d, CR %b in cycle %0d, %0d cycles, over %0d",
-                             snoop_name(p.snoop), p.line, p.ac, p.resp, p.cr, latency,
+                             snoop_name(p.snoop), p.line, p.ac, p.resp, p.cr, cr_cycles,
                              window_bound));
             end
           end
@@ -535,23 +535,23 @@
 
         // CR bounds
         foreach (pairs[k]) begin
-          int latency;
-          latency = int'(pairs[k].cr - pairs[k].ac);
-          if (latency > worst) worst = latency;
-          if (latency > int'(BusyCrBound)) begin
+          int cr_cycles;
+          cr_cycles = int'(pairs[k].cr - pairs[k].ac);
+          if (cr_cycles > worst) worst = cr_cycles;
+          if (cr_cycles > int'(BusyCrBound)) begin
             fail($sformatf("%s: snoop %0d of %h, AC in cycle %0d, CR in cycle %0d, %0d cycles, over %0d",
-                           what, k, pairs[k].line, pairs[k].ac, pairs[k].cr, latency,
+                           what, k, pairs[k].line, pairs[k].ac, pairs[k].cr, cr_cycles,
                            BusyCrBound));
           end
         end
         if (inside_atomic(lock_txns, pairs[0].ac)) begin
-          int latency;
+          int cr_cycles;
           int bound;
-          latency = int'(pairs[0].cr - pairs[0].ac);
+          cr_cycles = int'(pairs[0].cr - pairs[0].ac);
           bound = use_sc ? window_bound : AtomicCrBound;
-          if (latency > bound) begin
+          if (cr_cycles > bound) begin
             fail($sformatf("%s: older snoop during an atomic, AC in cycle %0d, CR in cycle %0d, %0d cycles, over %0d",
-                           what, pairs[0].ac, pairs[0].cr, latency, bound));
+                           what, pairs[0].ac, pairs[0].cr, cr_cycles, bound));
           end
           if (pairs[younger].ac < pairs[0].cr) locked++;
         end
@@ -593,7 +593,7 @@
         dz_tb_txn t;
         longint start;
         string what;
-        shared = round % 2;
+        shared = (round % 2) == 1;
         what = $sformatf("round %0d: CleanShared of a %s line whose WriteClean waits, with an uncorrectable word",
                          round, shared ? "SharedDirty" : "UniqueDirty");
         x = fresh_line();

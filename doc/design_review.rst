@@ -621,12 +621,12 @@ Under saturating core traffic an L1 snoop that met a write in flight, or an AMO 
      - The core keeps AMOs (or an SC) of one line queued. A snoop woken when the first lock ends meets the lock of the next atomic, which entered the main pipe ahead of it, and waits again, so its CR has no bound.
      - high, livelock
      - While a snoop waits for an atomic, or has been released by an atomic or an LR window and is not decided yet, the atomics unit starts no new AMO, LR or SC. A snoop inside an LR window does not hold atomics back, so the SC can end the window. The write half of an atomic goes ahead of replays.
-     - ``top_rule_busy_cr`` (worst 25 cycles for snoops at an SC or AMO), the random atomics runs. No directed test of a queued atomic stream
+     - ``top_rule_amo_stream_snoop`` (six AMOs of one line queued, snoops swept over 12 cycles, worst CR 18 at builds 0 and 2), ``top_rule_busy_cr``, the random atomics runs
    * - F2
      - Two snoops of one line, the older one waiting for an AMO's lock and the younger arriving after the lock ends. The younger is decided first and takes the line, and the older is then answered as a miss, although CRs leave in AC order, so a ReadShared reads stale memory beside a new Unique holder.
      - high, coherence
      - In the L1 a snoop is not sent to the main pipe while an older snoop of its line is undecided (specification, Where snoops meet local requests).
-     - the random runs only. No directed test
+     - ``top_rule_snoop_order_lock`` (two snoops of a line around an AMO or SC lock with a snoop of another line between them, answers checked against the line's order), the random runs
    * - F3
      - A CBO_ZERO, or a store woken by the B, writes a line between its WriteClean and the operation that writes the clean state, and a snoop answering from the clean form of the state drops that data.
      - high, data loss

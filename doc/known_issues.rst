@@ -58,13 +58,12 @@ Cover points not hit
 Not built or not measured
 =========================
 
-- L1 snoops at a write in flight (design review, L1 snoops at a write in flight): the hold of new atomics while a snoop waits for one (F1) and the AC order of snoops of one line (F2) are reached only by the random runs and ``top_rule_busy_cr``. No directed test keeps a stream of atomics of one line queued or sends two snoops of a line around a lock. A write is offered to AW only after earlier writes have sent their W beats, which keeps the write-in-flight bound but serializes AW behind W. ``top_write_stream`` measures its cost (verification notes, Write stream): back-to-back writes of four beats are 5 cycles apart, and under a stream of dirty victims with 60-cycle reads the reads, not this rule, set the rate.
+- L1 snoops at a write in flight (design review, L1 snoops at a write in flight): the parked CD line buffer per AC slot (F5) has no directed test, and the snoop-unit proofs run with fewer buffers than slots. A write is offered to AW only after earlier writes have sent their W beats, which keeps the write-in-flight bound but serializes AW behind W. ``top_write_stream`` measures its cost (verification notes, Write stream): back-to-back writes of four beats are 5 cycles apart, and under a stream of dirty victims with 60-cycle reads the reads, not this rule, set the rate.
 - L1 seed sweep: 50 seeds of every full-length line of ``dv/tests/sweep.list`` at builds 0, 2, 4, 6 and 7, with prefetching off and on and bus errors on, have not been run. Past the earlier sweeps (seeds 1 to 3 and 2001 to 2005 of these lines, and 3001 to 3010 of the shorter ones), seeds 3101 to 3105 ran at builds 6 and 7 and seed 3101 at builds 0, 2 and 4 on 0de5765, and seeds 3201 to 3210 at builds 0 and 2 and 3201 to 3207 at builds 4, 6 and 7 on 28d8e6d. Every run passed (verification notes, Seed sweep). The whole sweep would take about 16 CPU-hours.
 - L2 seed sweep: the 50 seeds of every flavor at builds 1, 3 and 5 in ``dv/l2tb/sweep.list`` have not all been run. With the per-Sync sink 37 seeds ran at build 1, 15 at build 3 and 24 at build 5, and their failures are listed above (verification notes, Runs with one Sync pulse per Sync). The flavors with double-bit flips end on the repair that never ends in most seeds, so they add little until it is fixed.
 - L2 changes taken back in. The L2 fixes for CBO broadcast errors, CBO reads of lines with uncorrectable words, poisoned lines probed before their CBO is answered and the Zero after a failed read are in the RTL again. With them ``l2tb_stress_reset_b5_s5203`` had failed at cycle 2,154 (a GetShared of line 0x120140 granted Unique with data that was not the line's latest). The line's latest data was the zero line of a Zero in L2 2, held dirty there, which the MakeInvalid snoops of a MakeUnique from L2 0 discarded. That MakeUnique was answered DECERR (cycle 2,043), and L2 0 acknowledged its Zero with ``DZ_ERR_BUS``, so no cache and not memory held the latest data. A Zero whose MakeUnique fails is now issued again, as in the L1, and the seed passes.
 - L2 snoop arbitration for busy traffic (design review, L2 snoops under load, and its second review): the first planned change brought the worst busy CR of seeds 13 to 17 to 28 cycles, but its review found a lost store (Q1) and a deadlock (Q2). The plan changed to close Q1 to Q7 was built apart from the main line and gave 33 cycles (seeds 13 and 16), and its second review found two deadlocks (B1, B2), stale data from probes of one line leaving out of order (B3), lost data from a probe-table entry freed before its merge (B4) and three broken bounds (B5 to B7). Neither change is on the main line.
 - Fill-write hold against MakeUnique installs: ``top_m_zero_fill_hold`` reaches the hold at build 0 and no MakeUnique install enters the main pipe during it, but in that run no MakeUnique install was waiting while the hold was on, so no test shows an install held back by it. The data array's assertion that a fill write waits at most 18 cycles is the only check of the bound.
-- L1 CleanShared of a line whose WriteClean waits before AWVALID: the snoop cancels the WriteClean and answers from the array copy, and when its read finds an uncorrectable word it keeps the line dirty as above. No test reaches this case (``top_rule_snoop_ue_dirty`` snoops lines with no write in flight), so it is covered only by the main pipe's assertion in the random runs.
 - L1 repair queue full: a repair that finds the queue of four full takes its reserved place and enters at the next free slot, so the load that waits for it is bounded (specification, Errors and ECC). A repair that finds the place held by another line is dropped and posted again at the load's next pass, and the place goes to whichever post finds the queue full first, not to the oldest waiting load. A load's wait is therefore bounded only by the number of other lines with uncorrectable words whose repairs reserve the place ahead of it (194 cycles each). The unit test ``data_scrub_*`` checks the reserved place against a stream of repairs of other ways. The top-level test ``top_rule_repair_full`` does not yet reach a repair posted to a full queue (see Failing tests).
 - L2 acquires under a snoop stream to one set (design review, Q7): snoops of one set arriving every third cycle can take every stage-0 slot that the same-set interlock leaves, so acquires of that set have no bound. Found by reasoning, not reproduced.
 - L2: inner-port CBOs are tested from the ports by ``l2tb_cbo_b1`` (one CBO at a time, each line state set up first) and the random mix, which fails as listed above, and ``dz_inner_cbo`` by the unit tests ``inner_cbo_*``. Two CBOs at once are sent by ``l2tb_cbo_pair_b1`` and ``_b5``, errors on a CBO's write or broadcast by ``l2tb_cbo_errors_b1`` and ``_b5``, and snoops racing a Clean by ``l2tb_cbo_clean_race_b1``. NC and device acquires are tested from the ports by ``l2tb_uncached_b1`` (loads, stores and LR/SC pairs of up to 8 bytes, several in flight per L1, with the order of reads and writes of one ID checked on ACE) and the random mix. ``l2tb_uc_errors_b1`` and ``_b5`` give them R and B errors, and ``l2tb_uc_wide_b5`` sends accesses wider than the ACE bus. The unit tests ``inner_uncached_*`` check ``dz_inner_uncached`` against a behavioral bypass that answers with errors and SC outcomes in any order, not against the ACE bypass itself. Snoops that wait for the B of an eviction entry, and acquires that wait for a Put still in flight, are retried rather than woken. The snoop CR latency of 8 cycles is measured only at the default build, with L1 answers whose last transfer comes 2 cycles after the probe (``l2_smoke_b1``). At build 5 a four-beat answer with data takes longer than the assumed 3 cycles, and CR comes 9 cycles after AC.

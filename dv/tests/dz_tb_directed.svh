@@ -1143,6 +1143,117 @@
       final_check();
     endtask
 
+    // STORE FILL HOLD
+    // One word stored into each of many new lines of a few sets, with 3-cycle reads and B 2
+    // cycles after the last W beat, so that fills of a set come faster than their stores drain.
+    // Every line is fetched once for its store and leaves dirty. A second ReadUnique of a line,
+    // or an Evict, means that the line went to another miss of its set before its store was
+    // written into it. With +hold_loads a load of another new line of the same sets goes with
+    // every store, and its replays, which enter the main pipe ahead of drains, and its misses
+    // compete for the ways. Those lines are read with ReadShared and may leave with Evict, so
+    // only the stored lines are counted then.
+    bit          fill_hold_on;
+    int          fill_hold_evicts;
+    int          fill_hold_fetches[addr_t];
+    longint      fill_hold_first[addr_t];   // cycle of the first ReadUnique of a line
+    longint      fill_hold_last[addr_t];    // and of its last one
+    bit          fill_hold_stored[addr_t];  // lines that take a store
+
+    task store_fill_hold_watch();
+      while (fill_hold_on) begin
+        @(posedge clk);
+        if (ace_req[0].ar_valid && ace_rsp[0].ar_ready &&
+            (ace_req[0].ar.snoop == ArSnoopReadUnique)) begin
+          addr_t line;
+          line = addr_t'(ace_req[0].ar.addr) & ~addr_t'(LineBytes - 1);
+          if (fill_hold_fetches.exists(line)) begin
+            fill_hold_fetches[line]++;
+          end else begin
+            fill_hold_fetches[line] = 1;
+            fill_hold_first[line]   = longint'(cycle);
+          end
+          fill_hold_last[line] = longint'(cycle);
+        end
+        if (ace_req[0].aw_valid && ace_rsp[0].aw_ready && (ace_req[0].aw.snoop == AwSnoopEvict) &&
+            fill_hold_stored.exists(addr_t'(ace_req[0].aw.addr) & ~addr_t'(LineBytes - 1))) begin
+          fill_hold_evicts++;
+        end
+      end
+    endtask
+
+    task t_store_fill_hold();
+      int lines;
+      int sets_used;
+      int words;
+      int refetched;
+      int worst;
+      addr_t worst_line;
+      bit with_loads;
+      lines = 600;
+      sets_used = 4;
+      void'($value$plusargs("hold_lines=%d", lines));
+      void'($value$plusargs("hold_sets=%d", sets_used));
+      with_loads = $test$plusargs("hold_loads");
+      words = LineBytes / 8;
+      u_ic.set_mode_fixed(3);
+      u_ic.b_lat_min = 2;
+      u_ic.b_lat_max = 2;
+      fill_hold_stored.delete();
+      for (int k = 0; k < lines; k++) begin
+        init_line(write_stream_line(k, sets_used), 1'b1);
+        fill_hold_stored[write_stream_line(k, sets_used)] = 1'b1;
+        if (with_loads) begin
+          init_line(write_stream_line(lines + k, sets_used), 1'b1);
+        end
+      end
+
+      fill_hold_fetches.delete();
+      fill_hold_first.delete();
+      fill_hold_last.delete();
+      fill_hold_evicts = 0;
+      fill_hold_on = 1;
+      fork
+        store_fill_hold_watch();
+      join_none
+      for (int k = 0; k < lines; k++) begin
+        void'(st(0, DZ_ST_STORE, write_stream_line(k, sets_used) + addr_t'((k % words) * 8)));
+        if (with_loads) begin
+          void'(ld(0, write_stream_line(lines + k, sets_used)));
+        end
+      end
+      wait_idle(0);
+      fence(0);
+      wait_all_idle();
+      cycles(4);
+      fill_hold_on = 0;
+
+      refetched = 0;
+      worst = 0;
+      worst_line = '0;
+      foreach (fill_hold_fetches[line]) begin
+        if (fill_hold_fetches[line] > 1) begin
+          refetched++;
+        end
+        if (fill_hold_fetches[line] > worst) begin
+          worst = fill_hold_fetches[line];
+          worst_line = line;
+        end
+      end
+      $display("STORE FILL HOLD %0d lines over %0d sets: %0d lines fetched, %0d of them more than once, at most %0d times (0x%0h, first at cycle %0d, last at cycle %0d); %0d Evicts",
+               lines, sets_used, fill_hold_fetches.size(), refetched, worst, worst_line,
+               fill_hold_first[worst_line], fill_hold_last[worst_line], fill_hold_evicts);
+      if (fill_hold_fetches.size() != lines) begin
+        fail($sformatf("%0d stores to new lines fetched %0d lines with ReadUnique", lines,
+                       fill_hold_fetches.size()));
+      end
+      if (refetched != 0 || fill_hold_evicts != 0) begin
+        fail($sformatf("%0d lines were fetched again and %0d left with Evict before their store was written",
+                       refetched, fill_hold_evicts));
+      end
+      u_ic.set_mode_fast();
+      final_check();
+    endtask
+
     function int worst_snoop(int c);
       int worst;
       worst = -1;
@@ -1939,6 +2050,7 @@
         "stream":               t_stream();
         "stream_sustained":     t_stream_sustained();
         "write_stream":         t_write_stream();
+        "store_fill_hold":      t_store_fill_hold();
         "snoop_idle":           t_snoop_idle();
         "snoop_busy":           t_snoop_busy();
         "snoop_busy_write":     t_snoop_busy_write();

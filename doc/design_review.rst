@@ -647,3 +647,48 @@ Under saturating core traffic an L1 snoop that met a write in flight, or an AMO 
      - low, documents
      - Both stated with the figures (specification, Latencies).
      - this review
+
+Store fill hold review
+======================
+
+``top_write_stream`` with 3-cycle reads showed stores whose line was filled, taken as a victim by another miss of its set before the store drained, and fetched again, one of them three times over about 9,500 cycles. Two causes act together. The store-merge buffer drains its lowest-numbered ready entry first, so an entry woken by its fill can wait behind newer entries without limit. A filled way is kept out of victim choice for 15 cycles only. The change held a filled way whose line has a store-merge entry until a drain of that line is done, fails or waits on an MSHR, or until the way no longer holds the line (a table of ``smb_entries`` holds beside the timed one), and picked drains round robin with an untaken pick kept offered. It was built apart from the main line, where ``top_store_fill_hold`` passes with it at builds 0 and 2. It was then reviewed against the requirements and the specification alone, and the faults below keep it off the main line. The weakness is listed in the known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 34 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - DzCornerTiny, set S. Partial stores to X and Y fill both store-merge entries, and loads A and B of other lines of S wait in the replay queue for an MSHR. The fills of X and Y hold both ways. A and B find no victim and retry at once, and with the same-set interlock they take every cycle in which S may enter stage 0, so the drains of X and Y, which end the holds, never issue. At the default build five misses of a 4-way set do the same, and the kept pick stops the drains of every other set.
+     - high, livelock
+     - A request that finds no victim only because of a store hold waits in the replay queue for a new wake event (store hold of set S released), kept in the same three-cycle history as the other wake events. Retry at once stays for the timed hold only. Held ways join the specification's rows for a set whose every way is reserved or poisoned.
+     - not built
+   * - S2
+     - A whole-line entry whose MakeUnique install frees it, or a partial entry dropped by a failed or poisoned fill, leaves by a path that is no drain result, so a hold armed for it would never end and the table has no rule for being full.
+     - high, hang
+     - Keep the hold in the store-merge entry itself (a hold bit and a way), cleared whenever the entry is freed by any path. An install that frees its own entry arms none. Holds then never outnumber entries.
+     - not built
+   * - S3
+     - A hold armed for a failed fill names a way that never held the line, and a hold ended by any tag write of the way ends early on a tag repair, a ReadShared snoop (UniqueClean to SharedClean) or the stage-4 write of the old state after a cancel.
+     - medium, forward progress
+     - Arm the hold only on an install that writes a valid line and leaves the entry waiting, and end it when the way's valid tag no longer equals the line.
+     - not built
+   * - S4
+     - A drain of X that saw the fill's MSHR pending in stage 1 reaches stage 3 after the install and waits on that MSHR, which ends the hold one cycle after it began. The entry is woken at once but queues behind the other drains, and only the 15-cycle hold protects X.
+     - medium, forward progress
+     - A drain that waits on an MSHR keeps the hold (the MSHR is an upgrade, which needs no victim, or any free MSHR, and installs need none). A hold ends when its entry is freed or dropped, and a stage-3 cancel suppresses the release.
+     - not built
+   * - S5
+     - The specification row promised more than the plan gave: a store that opens its entry after the install's stage 1 gets only the timed hold, a repair of a held line with an uncorrectable word invalidates it, and the protocol-model rule that a lost line is fetched again must keep "a replacement" among its causes.
+     - low, documents
+     - The row names the stores it covers and the repair among the causes of a second fetch. The rule stays, and the protocol model is run again with the hold before its wording changes.
+     - not built
+   * - S6
+     - An untaken round-robin pick kept offered stops every other drain while the pick waits at stage 0 for the same-set interlock, the fill-write hold or the repair hold. The copy-loop rates of the specification must be measured again.
+     - low, performance
+     - Measure ``top_ldst_*`` and the DzCornerTiny copy-loop rates with the change before it lands.
+     - not built

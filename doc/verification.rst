@@ -1086,7 +1086,7 @@ On the RTL of 4d14a9a (``python3 scripts/run_tests.py -j 2 -k 'write_stream$'``)
 - The first W beat of every write follows its AW handshake by one cycle, and the next AW comes one cycle after the last W beat at the earliest. Back-to-back writes of four beats are therefore 5 cycles apart, and the W channel carries at most 80% of cycles at build 0. 531 of the 1,083 build-0 writes came at that earliest cycle.
 - At build 0 the reads set the rate, not the write rule. With B 2 cycles after the last W beat (``+wstream_b_lat=2``) the figures stay the same. With 3-cycle reads (``+wstream_read_lat=3``) they rise to 0.116 stores per cycle, 45.8% and 8.74 cycles between AWs, and with 3-cycle reads and B after 2 cycles to 0.145, 57.6% and 6.95 cycles, still short of the 5-cycle floor.
 - At build 2 a line takes about 41 cycles, which fits two misses of about 83 cycles in flight at a time. With 3-cycle reads it is 0.055 stores per cycle and 22.1% of W cycles.
-- With 3-cycle reads at build 0 some lines are fetched with ReadUnique, leave with Evict before their store is written, and are fetched again (7 Evicts and 1,107 reads with B 20, 27 and 1,127 with B 2). In the first run line 0x100c080 (the 15th store) was read at cycles 338, 9,142 and 9,807 and left with Evict at 483 and 9,238, so its store was performed only after cycle 9,807, near the end of the stream, while later stores of its set went ahead. The specification bounds no such wait, so the test does not fail on it, and the runs at 60-cycle reads show none.
+- With 3-cycle reads at build 0 some lines are fetched with ReadUnique, leave with Evict before their store is written, and are fetched again (7 Evicts and 1,107 reads with B 20, 27 and 1,127 with B 2). In the first run line 0x100c080 (the 15th store) was read at cycles 338, 9,142 and 9,807 and left with Evict at 483 and 9,238, so its store was performed only after cycle 9,807, near the end of the stream, while later stores of its set went ahead. The specification bounds no such wait, so this test does not fail on it, and the runs at 60-cycle reads show none. ``top_store_fill_hold`` fails on it (known issues, L1 store forward progress).
 
 Line and branch coverage
 ========================

@@ -59,6 +59,7 @@ Top-level testbench
 ``dv/tb/dz_tb_top.sv`` builds one to four L1 caches of one configuration with the interconnect (``dv/ace``), a core agent per cache and an ACE monitor per port. Reset starts from random state (``+verilator+rand+reset+2``, ``--x-initial unique``), and assertions are on. A watchdog fails any run that makes no progress for 20,000 cycles.
 
 - The interconnect snoops every other master for each coherent request, serializes requests per line, holds the R of a coherent read while a snoop of its line sent to the same master outside a round (``raw_snoop``) has no CR, as ACE orders such a snoop first, and checks the cache's side of ACE: handshake stability, W and CD beat counts, CR and CD order, one transaction per line, RACK and WACK counts, the RACK bound of the L1, the snoop table, at most one Unique holder and exactly one dirty owner per line.
+- Dirty snoop data that no requester takes is written to memory when the snoop round ends. A master that passed dirty data on a CleanShared keeps the line and can write it again before the round ends, and its WriteBack or WriteClean then holds newer data, so the round leaves memory as that write made it (specification, Requirements on the interconnect).
 - The checker also fails a run when a WriteBack, WriteClean or Evict raises AWVALID while a snoop of its line whose AC handshake came first waits for its CR. Snoops whose AC came 14 or more cycles after the first AC of a run of snoops of the line are let through, for the 16-cycle hold. The port does not show when the write was ready, so the run is taken from its first AC, and a run ends after 32 cycles with no AC or CR of the line.
 - The checker knows a line is poisoned when a fill arrives with PassDirty and an error, or when a dirty line answers a snoop with Error, keeps its copy, and gives an answer that the dirty line's row with Error added cannot give (a dirty word read uncorrectable is poisoned only when its repair runs). After an answer that fits both from a line held UniqueDirty, the line is taken as SharedDirty or poisoned Unique, and either column is accepted next. When the answer with Error also fits a clean line, the clean state and Invalid are accepted next as well, because a clean line read with an uncorrectable word answers that way and its repair then drops it. A known poisoned line must answer as the poisoned column of the snoop table gives, with WasUnique only when it is held Unique, and a poisoned Shared line must never be written back. A poisoned Unique line may also answer as UniqueDirty, because CBO_ZERO clears the poison without ACE traffic. Tests that inject double-bit errors let the monitor consider every possibly dirty line as possibly poisoned, and accept Error added to an answer that transfers data.
 - The ACE monitor of each port keeps what the cache may hold per line and checks every CR against the snoop table. A snoop takes effect in the main pipe, and its CR may follow the AW handshake of a write of its line that the snoop met before AWVALID (CR order and CR backpressure allow that). For such a snoop the monitor also accepts the answer from the line as it was before the write, and applies the write after it. An Evict of a line that the monitor holds dirty is not an error while a snoop of that line is unanswered, because the snoop may have taken the dirty data. The interconnect's checker judges that case from the state at the AC handshake. A line that the cache's core has not written since reset (no store, SC, AMO or CBO_ZERO of the line was accepted) is dirty only when a fill made it so, and a test in which clean lines leave only with ACE traffic (EVICT_EN set, no array errors, no CBOs) tells the monitor so, which then takes a line it holds as really held. Only with both can a snoop answer tell UC from UD or SC from I.

@@ -95,6 +95,8 @@ module dz_tb_ace_ic #(
     line_t       phantom_write;
     bit          phantom_has_write;
     int unsigned snoop_delay;  // extra cycles before its snoops are offered
+    int unsigned dirty_master;  // snooped master that passed dirty data
+    bit [3:0]    wrote_line;  // masters whose write of the line completed during the round
   endclass
 
   class write_txn;
@@ -211,6 +213,7 @@ module dz_tb_ace_ic #(
   int unsigned error_count = 0;
   line_t       mem[addr_t];
   bit          line_lock[addr_t];
+  read_txn     round_open[addr_t];  // coherent round of each line until it is resolved
   read_txn     coh_wait[$];
   read_txn     rd_list[NumMasters][$];
   read_txn     rack_q[NumMasters][$];
@@ -859,6 +862,7 @@ module dz_tb_ace_ic #(
       end
       coh_wait.delete(index);
       line_lock[txn.line] = 1'b1;
+      round_open[txn.line] = txn;
       txn.locked = 1'b1;
       for (int unsigned m = 0; m < NumMasters; m++) begin
         snoop_txn snp;
@@ -886,6 +890,7 @@ module dz_tb_ace_ic #(
     if (snp.cr[dz_pkg::CrError]) txn.cr_error = 1'b1;
     if (snp.cr[dz_pkg::CrPassDirty]) begin
       txn.pass_dirty_count++;
+      txn.dirty_master = snp.master;
       if (txn.pass_dirty_count > 1) begin
         ic_error($sformatf("line 0x%0h: PassDirty from more than one snooped master", txn.line));
       end
@@ -910,7 +915,13 @@ module dz_tb_ace_ic #(
     bit requester_takes_dirty;
     logic [1:0] resp;
     line_t data;
+    bit superseded;
 
+    // A snooped master that passed dirty data and kept the line (CleanShared) can write the
+    // line again before the round ends. That write is newer, so the snoop data must not land
+    // in memory after it.
+    round_open.delete(txn.line);
+    superseded = (txn.pass_dirty_count != 0) && txn.wrote_line[txn.dirty_master];
     is_shared = txn.cr_or[dz_pkg::CrIsShared];
     dirty     = txn.pass_dirty_count != 0;
     case (txn.kind)
@@ -942,7 +953,7 @@ module dz_tb_ace_ic #(
       rec.error      = txn.cr_error;
       rec.cycle      = cycle;
       phantom_log.push_back(rec);
-      if (dirty && !txn.cr_error) mem[txn.line] = txn.snoop_data;
+      if (dirty && !txn.cr_error && !superseded) mem[txn.line] = txn.snoop_data;
       if (txn.phantom_has_write) mem[txn.line] = txn.phantom_write;
       if (verbose) begin
         $display("[ace_ic] %0d: phantom %b line 0x%0h dirty %0b error %0b", cycle,
@@ -991,7 +1002,7 @@ module dz_tb_ace_ic #(
     if (dirty && !pass_dirty) begin
       if (txn.cr_error) begin
         log_error(txn.master, 1'b0, txn.line, dz_pkg::RespSlvErr);
-      end else begin
+      end else if (!superseded) begin
         mem[txn.line] = txn.snoop_data;
       end
     end
@@ -1222,6 +1233,10 @@ module dz_tb_ace_ic #(
       end
       excl_clear_range(txn.addr & ~addr_t'((1 << txn.size) - 1), (1 << txn.size) * (txn.len + 1));
     end
+    if (perform && txn.kind inside {K_WRITE_BACK, K_WRITE_CLEAN} &&
+        round_open.exists(line_of(txn.addr))) begin
+      round_open[line_of(txn.addr)].wrote_line[txn.master] = 1'b1;
+    end
     if (resp[1]) log_error(txn.master, 1'b1, txn.addr, resp);
     txn.bresp       = resp;
     txn.ready_cycle = cycle + longint'(rand_range(b_lat_min, b_lat_max)) - 1;
@@ -1345,6 +1360,7 @@ module dz_tb_ace_ic #(
   function automatic void reset_state();
     coh_wait.delete();
     line_lock.delete();
+    round_open.delete();
     excl_addr.delete();
     excl_bytes.delete();
     phantom_open = 0;

@@ -681,6 +681,31 @@ The ``sweep_short_`` lines of the same list run every flavor and setting again w
      - every ``sweep_`` line at full length, seeds 3201 to 3207
      - 105 of 105
      - the same run as build 4
+   * - 2
+     - 4d14a9a
+     - every ``sweep_`` line at full length, seeds 3301 to 3314
+     - 210 of 210
+     - ``python3 scripts/run_tests.py -j 2 --lists dv/tests/sweep.list --seeds 3301:3314 -k '^sweep_b2_'``
+   * - 4
+     - 4d14a9a
+     - every ``sweep_`` line at full length, seeds 3301 to 3314
+     - 210 of 210
+     - ``python3 scripts/run_tests.py -j 2 --lists dv/tests/sweep.list --seeds 3301:3314 -k '^sweep_b4_'``
+   * - 7
+     - 4d14a9a
+     - every ``sweep_`` line at full length, seeds 3301 to 3313
+     - 195 of 195
+     - ``python3 scripts/run_tests.py -j 2 --lists dv/tests/sweep.list --seeds 3301:3313 -k '^sweep_b7_'``
+   * - 6
+     - 4d14a9a
+     - every ``sweep_`` line at full length, seeds 3301 to 3313
+     - 195 of 195
+     - ``python3 scripts/run_tests.py -j 2 --lists dv/tests/sweep.list --seeds 3301:3313 -k '^sweep_b6_'``
+   * - 0
+     - 4d14a9a
+     - every ``sweep_`` line at full length, seeds 3301 to 3313
+     - 194 of 195
+     - ``python3 scripts/run_tests.py -j 2 --lists dv/tests/sweep.list --seeds 3301:3313 -k '^sweep_b0_'``
 
 The first two rows are 24 runs at build 0, 23 passed, between 1 and 3 seeds per flavor and setting instead of the 10 we aimed at. The cbo flavor with prefetching on was started with seeds 1 and 2 and stopped unfinished, so it is not counted. Builds 2, 4, 6 and 7 were not swept then. Their testbench builds did not finish while the shared machine ran at a load of 50 to 75 on 8 cores with under 1 GB of memory free, where the build-0 testbench took 45 minutes of wall clock and one long run of build 0 took 1.5 to 18 minutes.
 
@@ -719,6 +744,8 @@ Operations are per core, at four caches for build 0 and two for the others, and 
 The rows on 0de5765 are the first sweep of the full-length lines past seed 2005, with R and B errors on in the ``errors`` lines and prefetching off and on. They ran three at a time at nice 15 while memory on the shared machine ran short, so the memory guard paused the runs for minutes at a time. A line took 10 to 39 s of CPU time at build 7 (16 s on average) and 20 to 48 s at build 6 (31 s). At that rate 50 seeds of all 75 lines, 3,750 runs, come to about 26 CPU-hours, which did not fit, so the table gives what was run. Builds 6 and 7 ran on the testbench of 0de5765. Builds 2, 4 and 0 ran on the testbench of bbd8066, which adds the check of CBO answers after a B error and the monitor's rule for lines their core has not written, and a line took 9 to 22 s of CPU time at build 2, 9 to 19 s at build 4 and 22 to 44 s at build 0 (four caches). Its CBO check judged one to two CBOs in each ``errors`` run that gave one a B error (builds 0, 2 and 4 with seed 3101), and each answered ``DZ_ERR_BUS``. No run failed, so no seed was added to ``tests.list``.
 
 The rows on 28d8e6d are the first sweep of the main pipe that reads data in stage 2 from registered claims and writes tags in stage 4, with the narrower drain claims and the CBO rerun after a cancelled write. The ``errors`` lines ran with R and B errors on, and every flavor but ``reset`` ran with prefetching off and on. They ran on an export of that commit, testbench included, two runs at a time (``JOBS=2``, ``DZ_VERILATOR_JOBS=1``, nice 10), one seed per ``make`` call: seeds 3201 to 3204 of builds 2 and 0 first, then seeds 3201 to 3205 of builds 4, 6 and 7, then the rest of builds 2 and 0, then seeds 3206 and 3207 of builds 4, 6 and 7. A line took 5 to 33 s of CPU time at build 2 (10 s on average), 12 to 48 s at build 0 (21 s), 6 to 24 s at build 4 (10 s), 16 to 36 s at build 6 (22 s) and 7 to 20 s at build 7 (11 s). At those times 50 seeds of all 75 lines come to about 16 CPU-hours. No run failed, so no seed was added to ``tests.list``. Builds 0 and 2 were not run past seed 3210, and builds 4, 6 and 7 not past seed 3207.
+
+The rows on 4d14a9a are the first sweep of the snoop rules of this tree (parked snoop answers, writes offered to AW in go cycles and after earlier W beats, MSHR-waiting loads replayed through the load pipe). They ran two at a time at nice 10 beside layout runs. A line took 9.0 s of CPU time on average at build 2, 10.6 s at build 4, 10.8 s at build 7, 21.8 s at build 6 and 21.8 s at build 0. The one failure, ``sweep_b0_busy`` with seed 3304, was the interconnect model's: a CleanShared round took dirty data from cache 2 (CR at cycle 69,636), cache 2's WriteBack of the line with a newer store completed at 69,674, and the model wrote the older snoop data to memory when the round ended at 69,683, so a later ReadShared returned it. The specification requires the interconnect to put such data in memory before any later write of the line from the same master (Requirements on the interconnect). The model now drops the snoop data of a round in which the master that passed it completed a write of the line, and the seed passes. Seed 3307 at builds 2, 4, 7 and 6 ran on the model before that change, and every later seed on the model after it. The ``sweep_short_`` lines were not run.
 
 With R errors on, a store whose line fill failed may be dropped. The model then treats every store and CBO_ZERO of that core and line that is younger than its last answered fence as possibly dropped: a load may return the value before it, and the final image may lack it. It does so when the interconnect chooses the error and again at the failed read's RACK, with the fence of the first time, because a store taken in between can still merge into the fill that fails and be dropped with it at the install, which comes before the RACK. The interconnect also logs the failure a second time at the RACK. Two runs showed such drops: ``top_long_errors_s12005`` (ReadShared resolved with DECERR at cycle 46,833, store of the line accepted at 46,852 and dropped) and ``sweep_b2_errors`` seed 2001 (a store taken 3 cycles before the failing R beat).
 

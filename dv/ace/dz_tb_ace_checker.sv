@@ -339,16 +339,19 @@ module dz_tb_ace_checker #(
     end
 
     // A known poisoned line answers as the poisoned column gives. CBO_ZERO clears the poison
-    // of a line held Unique without ACE traffic, so T_PU may also answer as UniqueDirty.
+    // of a line held Unique without ACE traffic, so T_PU may also answer as UniqueDirty, and so
+    // may T_X, which can be a poisoned line held Unique.
     if (rec.snapshot == T_X) begin
       bit keeps;
+      track_e unpoisoned;
       now = state_of(master, rec.line);
       if (poisoned_fits(rec.snoop, was_unique, cr, keeps)) begin
         if (now != T_I && !keeps) set_state(master, rec.line, T_I);
         return;
       end
-      rec.snapshot = T_SD;
-      if (now == T_X) set_state(master, rec.line, T_SD);
+      unpoisoned = was_unique ? T_UD : T_SD;
+      rec.snapshot = unpoisoned;
+      if (now == T_X) set_state(master, rec.line, unpoisoned);
     end
     if (poisoned(rec.snapshot)) begin
       logic [4:0] expected;

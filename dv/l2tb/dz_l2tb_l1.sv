@@ -423,6 +423,10 @@ module dz_l2tb_l1 #(
                      gop.name(), grant.name(), err.name());
     note(what);
     receiving[Agent].delete(r.line);
+    if (unchecked_grant[Agent].exists(r.line)) begin
+      if (err == DZ_ERR_NONE) fail(unchecked_grant[Agent][r.line]);
+      unchecked_grant[Agent].delete(r.line);
+    end
     acquiring[Agent].delete(r.line);
     agent_grants[Agent]++;
     agent_last_latency[Agent] = int'(r.first_beat - r.hs_cycle);
@@ -599,6 +603,7 @@ module dz_l2tb_l1 #(
       zero_granted = 1'b0;
       held[Agent].delete();
       receiving[Agent].delete();
+      unchecked_grant[Agent].delete();
       acquiring[Agent].delete();
       probes_open[Agent].delete();
       agent_cbos_open[Agent] = 0;

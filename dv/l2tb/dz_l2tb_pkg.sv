@@ -101,6 +101,7 @@ package dz_l2tb_pkg;
 
   l1_line held[MaxAgents][addr_t];
   int     receiving[MaxAgents][addr_t];  // data grant of the line with beats in flight
+  string  unchecked_grant[MaxAgents][addr_t];  // inclusion failure, stands if the grant has no error
   int     acquiring[MaxAgents][addr_t];  // coherent acquire of the line taken and not yet granted
   int     probes_seen[MaxAgents];
   addr_t  probe_last_line[MaxAgents];
@@ -122,6 +123,7 @@ package dz_l2tb_pkg;
     for (int unsigned a = 0; a < MaxAgents; a++) begin
       held[a].delete();
       receiving[a].delete();
+      unchecked_grant[a].delete();
       acquiring[a].delete();
       probes_open[a].delete();
     end
@@ -166,10 +168,15 @@ package dz_l2tb_pkg;
     for (int unsigned p = 0; p < ports_per_l2; p++) begin
       int unsigned a;
       a = l2 * ports_per_l2 + p;
-      if (state_of(a, line) != L1_I || receiving[a].exists(line)) begin
+      if (state_of(a, line) != L1_I) begin
         fail($sformatf("inclusion: L1 %0d holds line %h %s%s after %s of L2 %0d", a, line,
                        state_of(a, line).name(), receiving[a].exists(line) ?
                        " (grant beats in flight)" : "", what, l2));
+      end else if (receiving[a].exists(line)) begin
+        // The L1 installs nothing from a grant that carries an error, which its last beat shows
+        unchecked_grant[a][line] = $sformatf(
+            "inclusion: L1 %0d holds line %h L1_I (grant beats in flight) after %s of L2 %0d", a,
+            line, what, l2);
       end
     end
   endfunction

@@ -36,9 +36,9 @@ The L2 holds a DVM Complete until the CR handshake of its Sync and keeps at most
    * - ``l2tb_stress_all_b3_s7001``, ``l2tb_stress_all_b5_s7001``
      - seeds of the L2 sweep with double-bit flips. The eviction buffer's assertion that no poisoned line is given to a write fired in L2 0 at cycle 6,352 at build 3 and in L2 2 at cycle 13,706 at build 5, on the RTL of 489f160. The only write that took a dirty line without checking its read was the whole-cache flush's (see above), and ``l2tb_ecc_flush_late_b1`` reproduces it. The seeds were not rerun on the present RTL. The build-1 seed of this row (``l2tb_stress_ecc_b1_s7001``) passes on the RTL of 1dacb73. On the RTL of 7d9aa4c both build-1 seeds 7001 hung: L2 1 posted the repair of a way whose line had an open probe job again at every pass, the urgent repair held back every other source, a PutDirty of L1 0 never got into the main pipe, and the answer of L1 0 to the job waited behind that Put in its release buffer, so the job never ended (the whole-cache flush of L2 1 was then reported busy, and L2 0 stopped behind L2 1 on a CleanInvalid of its CBO). A repair of a set with an open job is no longer urgent (specification, Errors and ECC), and both seeds pass. These seeds run from ``dv/l2tb/sweep.list``
    * - ``l2tb_stress_all_b3_s33100``
-     - a sweep seed (``stress_all``, double-bit flips, reset at cycle 44,006). It failed at cycle 55,549 because a CleanShared of a dirty line whose read found an uncorrectable word passed PassDirty with Error and made the line clean, so its repair dropped the latest data. The specification now keeps such a line dirty (Snoops), ``l2tb_snoop_ue_dirty_b1`` covers it, and on the RTL of 1dacb73 the run passes that point and fails at cycle 441,021 on the inclusion check: L1 5 had grant beats of line 0x700000 in flight when L2 2 answered a MakeInvalid with CR ``10010`` (WasUnique and Error, the row of a poisoned line). A grant of a poisoned line carries ``DZ_ERR_ECC`` and installs nothing, but the check counts the beats of every data grant in flight as a copy, errored or not, so this fits a check that is too strict. Not traced further. It runs from ``dv/l2tb/sweep.list``
+     - a sweep seed (``stress_all``, double-bit flips, reset at cycle 44,006). It failed at cycle 55,549 because a CleanShared of a dirty line whose read found an uncorrectable word passed PassDirty with Error and made the line clean, so its repair dropped the latest data. The specification now keeps such a line dirty (Snoops), ``l2tb_snoop_ue_dirty_b1`` covers it, and on the RTL of 1dacb73 the run passes that point and fails at cycle 441,021 on the inclusion check: L1 5 had grant beats of line 0x700000 in flight when L2 2 answered a MakeInvalid with CR ``10010`` (WasUnique and Error, the row of a poisoned line). A grant of a poisoned line carries ``DZ_ERR_ECC`` and installs nothing. The check then counted the beats of every data grant in flight as a copy, errored or not. It now waits for the grant's last beat and fails only a grant without an error, which cleared the same signature in sweep seeds 31102 (build 3) and 51103 (build 5). This seed has not been run again with it. It runs from ``dv/l2tb/sweep.list``
    * - ``l2tb_stress_ecc_b5_s7001``, ``l2tb_stress_all_b5_s7001``
-     - sweep seeds at build 5, run on the RTL of 1dacb73. ``stress_ecc`` failed at cycle 142,997 on the inclusion check: L1 2 had grant beats of line 0x128140 in flight when L2 1 answered a ReadUnique with CR ``10111`` (the poisoned row). If that grant carries ``DZ_ERR_ECC``, as grants of a poisoned line do, the L1 installs nothing, and the check, which counts every data grant in flight as a copy, is too strict. Not traced further. ``stress_all`` failed the same check at cycle 213,245 (line 0x118140, L2 2) and, first, at cycle 123,739 a load of core 3 to 0x108140 returned 0x14 from a store of core 1 (cycle 120,236) after core 3's own store of 0x15 (cycle 122,185), so a store was lost or older data came back. Not traced. On the RTL before the changes of this list (28d8e6d), with the same testbench, ``stress_all`` also returned a stale value, at cycle 11,548 (core 5, line 0x118140), so stale loads at this seed are not new, but the runs take different paths and the two were not compared further. These seeds run from ``dv/l2tb/sweep.list``
+     - sweep seeds at build 5, run on the RTL of 1dacb73. ``stress_ecc`` failed at cycle 142,997 on the inclusion check: L1 2 had grant beats of line 0x128140 in flight when L2 1 answered a ReadUnique with CR ``10111`` (the poisoned row). If that grant carries ``DZ_ERR_ECC``, as grants of a poisoned line do, the L1 installs nothing. The check counted every data grant in flight as a copy and now judges a grant at its last beat (verification notes, L2 seed sweep on 4d14a9a). These seeds have not been run again with it. ``stress_all`` failed the same check at cycle 213,245 (line 0x118140, L2 2) and, first, at cycle 123,739 a load of core 3 to 0x108140 returned 0x14 from a store of core 1 (cycle 120,236) after core 3's own store of 0x15 (cycle 122,185), so a store was lost or older data came back. Not traced. On the RTL before the changes of this list (28d8e6d), with the same testbench, ``stress_all`` also returned a stale value, at cycle 11,548 (core 5, line 0x118140), so stale loads at this seed are not new, but the runs take different paths and the two were not compared further. These seeds run from ``dv/l2tb/sweep.list``
    * - ``l2tb_stress_ecc_b1_s11101``, ``l2tb_stress_all_b1_s13101``, ``l2tb_stress_all_b3_s33101``, ``l2tb_stress_ecc_b5_s51102``, ``l2tb_stress_all_b5_s53101``
      - sweep seeds with double-bit flips. The build-1 seeds stop on the snoop unit's assertion against an overflow of its DVM Complete counter in L2 1 (cycles 110,252, 117,527, 150,885 and 175,262). All four were traced from the ports and the stage-2 trace, with the same signature (the loop starts at cycles 20,873, 49,101, 91,947 and 61,408). L2 0 runs a repair of set 0 that opens an Inval probe job of both L1s (seed 11100 at cycle 20,868, line 0x220000, after a ReadOnce snoop of the line), both L1s answer without data, and from then on the repair passes stage 2 every 4 cycles without end, with the line left UniqueClean or SharedClean and no tag write. An acquire of another line of L2 0 is retried beside it, L2 0 takes no AC after a few hundred cycles (cycle 21,481 at seed 11100) and sends no CR, the interconnect's rounds that snoop L2 0 stall, the DVM Completes of L2 1, which share the all-ones ID with its CMO broadcasts, stop, and the Syncs forwarded to L2 1 after that overflow its counter. Expected: the repair of a clean line with an uncorrectable word runs once more after its probes and invalidates the line (specification, Errors and ECC). The overflow is therefore a late sign of a hung L2, not of the Sync sink, which now pulses once per Sync. The 10,000-operation runs that ended on the same assertion before (``l2tb_stress_ecc_b3_s31100``, ``l2tb_stress_ecc_b5_s51100``, the seed-7001 runs) were not traced again and may be the same hang. At build 3 ``l2tb_stress_all_b3_s33101`` shows the same loop in L2 1 from cycle 94,246, whose last AC comes at 95,032, and the assertion fires in L2 0 at 155,820. At build 5 ``l2tb_stress_ecc_b5_s51102`` and ``l2tb_stress_all_b5_s53101`` end on the assertion, in L2 2 at cycle 168,234 and in L2 0 at cycle 262,121, and were not traced Found on the RTL of 28d8e6d. On the RTL of 6ccb509, with the one-probe-job rule and the L2 fixes that came with it, ``l2tb_stress_ecc_b1_s11100``, ``l2tb_stress_all_b1_s13100`` pass, and the others were not run again
    * - ``l2tb_rand_full_b1_s26101``, ``l2tb_rand_full_b5_s66101``, ``l2tb_rand_full_b5_s66102``
@@ -47,6 +47,8 @@ The L2 holds a DVM Complete until the CR handshake of its Sync and keeps at most
      - sweep seeds (``stress_pf``, prefetching on). The last three stop with the same message (build 1 at cycle 162,765 on master 0, build 3 at 606,970 on master 0, build 5 at 230,100 on master 1) and were not traced. In the sweep with the per-Sync sink only ``stress_pf`` runs stopped on this message, 4 of the 8 that ran. In the first, L2 1 takes a DVM Sync on AC in cycle 403,602 with no earlier snoop waiting for its CR (the CR of the snoop before it came at 403,585), and issues its DVM Complete on AR in cycle 403,611 with the Sync's CR still not sent. The interconnect counts a Sync as open from its CR and stops the run at 403,612 (DVM Complete without an open DVM Sync). The specification then did not state the order of that CR and the Complete, as in ``l2tb_stress_reset_limit_b1_s1203``. It now holds the Complete until the CR handshake of its Sync (TLB-maintenance sideband). Found on the RTL of 28d8e6d. On the RTL of 6ccb509, with the one-probe-job rule and the L2 fixes that came with it, ``l2tb_stress_pf_b1_s14102`` pass, and the others were not run again
    * - ``l2tb_stress_ecc_b3_s31101``
      - a sweep seed (``stress_ecc``, build 3). L2 0 holds line 0x480000 SharedDirty. A CleanShared from L2 1 (AC at cycle 17,135) reads a word that is uncorrectable, and L2 0 answers S P E D (CR at 17,143) and writes the line SharedClean. The interconnect writes no data that came with Error, answers the CleanShared with SLVERR, and memory keeps older contents. The ReadUnique of L2 1 (AC at 17,195) finds the line gone from L2 0 (CR 00000 at 17,203), and the checker stops on a dirty line not supplied. It is the case of ``l2tb_stress_all_b3_s33100`` (a non-invalidating snoop of a dirty line whose read finds an uncorrectable word passes PassDirty with Error and makes the line clean) Found on the RTL of 28d8e6d. On the RTL of 6ccb509, which keeps such a line dirty, the run stops earlier on another fault: at cycle 12,371 a load of core 0 returns byte 0xe2 of 0x5002cc, the line's initial contents, older than the core's own earlier store, and loads of 0x5002e2 and 0x5002f2 of cores 0 and 3 do the same up to cycle 16,972. This is stale data in a run with double-bit flips, and it has not been traced (``make sweep-l2 TESTS='^l2tb_stress_ecc_b3_s31101$'``)
+   * - ``l2tb_stress_ecc_b5_s51103``, ``l2tb_stress_all_b5_s53150``
+     - sweep seeds at build 5, run on 4d14a9a. Each fails on a load that returns memory's older contents after a CleanUnique got SLVERR behind a snoop that dropped a poisoned line, the testbench gap of ``l2tb_stress_all_b5_s53100`` below (verification notes, L2 seed sweep on 4d14a9a). They run from ``dv/l2tb/sweep.list``
    * - ``l2tb_stress_all_b5_s53100``
      - a sweep seed (``stress_all``, build 5). A load of L1 0 at cycle 149,583 returns byte 0x26 of line 0x118000, older than the 0x27 its own L1 stored at 146,445. Traced with ``+trace_line=118000``: L2 0 held the line dirty and it turned poisoned (PD by cycle 147,229, double-bit flips are on), the poisoned line passed between L2s with P E D, and a CleanInvalid of L2 1 took it from L2 2 at cycle 148,748 with Error and got SLVERR, so memory kept older contents, which the next ReadShared (148,906) returned. That loss is what the specification allows (Requirements on the interconnect), so the failure is the testbench's: it makes memory the line's next version after a phantom snoop round or a failed MakeUnique that dropped poisoned data, but not after a CleanInvalid or CleanUnique of an L2. A testbench change that does this too (the interconnect model lists each line whose poisoned dirty data nobody took, and the line is adopted once no cache holds it) was tried on this seed. The run then differed from cycle 101,880 on and reported stale grants of other lines (0x108140, 0x108000, 0x118140), which were not traced, so the change is not in the testbench Found on the RTL of 28d8e6d, before the one-probe-job rule, the CleanShared and DVM Complete fixes and the Get of a line poisoned since a failed grant, and not run again since
 

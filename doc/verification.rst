@@ -305,6 +305,38 @@ With these runs the DVM Complete counter overflow is no longer a sign of the Syn
 
 The CI seeds that the Sync sink could change were run again on the testbench of a82e824 and passed: ``l2tb_stress_mix_b1_s1201``, ``l2tb_stress_reset_b1_s1203``, ``l2tb_stress_mix_b1_s10100``, ``l2tb_stress_mix_b3_s3201``, ``l2tb_stress_all_b3_s3205``, ``l2tb_stress_mix_b5_s5201``, ``l2tb_stress_reset_b5_s5203`` and ``l2tb_stress_all_b5_s5205`` (``scripts/run_tests.py -j 2 -k REGEX -o build/tests``). ``l2tb_stress_reset_b3_s32100`` and ``l2tb_stress_mix_b5_s50100`` were not run again. The new rule tests passed at builds 1 and 5 on the same testbench, apart from ``l2tb_ecc_dirty_get_b1`` and ``_b5``, which are listed known (``scripts/run_tests.py -j 2 -k '^l2tb_(ecc_dirty_held|ecc_dirty_get|poison_merge_shared)_b1$' -o build/tests``, and at build 5 with ``ecc_l1_held``, ``ecc_corr_off``, ``uc_errors``, ``cbo_pair`` and ``cbo_errors`` added to the names). The whole of ``make test`` was not run.
 
+L2 seed sweep on 4d14a9a
+------------------------
+
+The runs below are new seeds of the sweep flavors at 10,000 operations per L1, on the RTL and testbench of 4d14a9a, two at a time at nice 10 beside layout runs (``python3 scripts/run_tests.py -j 1 -t 7200 --lists dv/l2tb/sweep.list --seeds S -k '^l2tb_FLAVOR_bB$'``). The ``stress_reset`` and ``stress_all`` seeds start at xx150 and use the reset cycle of their flavor line. Every run without double-bit flips passed, and the one double-bit seed of each build did not meet the repair that never ends.
+
+.. list-table:: L2 sweep seeds run on 4d14a9a
+   :header-rows: 1
+
+   * - Build
+     - Seeds run (flavor, seeds)
+     - Passed
+     - Failed
+   * - 1
+     - stress_mix 10109 to 10115, stress_ce 25106 to 25112, stress_reset 12150 to 12156, stress_pf 14105 to 14111, rand_full 26108 to 26114, stress_ecc 11102, stress_all 13150
+     - 36 of 37
+     - stress_ecc 11102 (ACE checker)
+   * - 3
+     - stress_mix 30104 to 30110, stress_ce 45103 to 45108, stress_reset 32150 to 32155, stress_pf 34103 to 34108, rand_full 46103 to 46108, stress_ecc 31102, stress_all 33150
+     - 31 of 32
+     - stress_ecc 31102 (inclusion check)
+   * - 5
+     - stress_mix 50106 to 50111, stress_ce 65104 to 65109, stress_reset 52150 to 52155, stress_pf 54104 to 54109, rand_full 66103 to 66108, stress_ecc 51103, stress_all 53150
+     - 31 of 33
+     - stress_ecc 51103 and stress_all 53150 (inclusion check, then a load of data that a dropped poisoned line left in memory)
+
+Two failures were testbench faults, and both seeds pass with the fixes:
+
+- ``stress_ecc`` 11102 at build 1: L2 1 held line 0x140000 poisoned and Unique and answered a ReadClean with W S E D (cycle 141,207). After a Zero of L1 2 made the line good, it answered the next ReadClean with W S D (141,311), as UniqueDirty does. The ACE checker still tracked the line as SharedDirty or poisoned Unique and stopped on a WasUnique it had not granted. A dirty line of unknown poison that answers without Error and with WasUnique is now taken as UniqueDirty.
+- ``stress_ecc`` 31102 at build 3: L2 0 answered a ReadUnique of line 0x900280 with CR ``10111`` (the poisoned row, cycle 115,369) while L1 1 had grant beats of the line in flight. That grant ended with ``DZ_ERR_ECC``, and an L1 installs nothing from an errored grant (Inner port), but the inclusion check counted every grant in flight as a copy. It now waits for the grant's last beat and fails only a grant without an error.
+
+The two build-5 seeds also ran into the second fault, and with the fix they fail only on a later load: the known case of ``l2tb_stress_all_b5_s53100``, in which a CleanUnique gets SLVERR after a snoop dropped a poisoned line and later reads return memory's older contents, which the testbench does not adopt. In 51103 the CleanUnique of L2 2 was issued at cycle 40,967 and the load of core 7 at 0x11015a returned 0x92 at 42,314. In 53150 the CleanUnique of L2 0 was issued at 223,511 and the load of core 4 at 0x138164 returned 0x00 at 224,192. Both seeds are in ``dv/l2tb/sweep.list`` as ``known``.
+
 CPU time of the stress runs
 ---------------------------
 

@@ -74,6 +74,8 @@ Cycle 0 is the request handshake.
 
 The L1 load pipe accepts a new load or a replayed load in stage 0, replays first. Stage 1 reads the load tag copy and one bank of every way, and looks up the store-merge buffer, the bank write queue and the MSHR file. Stage 2 compares tags, checks ECC, selects the way and merges forwarded store bytes. The registered response is valid in cycle 3. A load that misses, loses its bank, meets a nonzero syndrome or finds its line pending goes to the replay queue. The load pipe never writes state and never stalls.
 
+The load pipe owns the core port's load response in its stage 3. NC and device load responses come from the bypass one a cycle and cannot wait, so the front end queues them in five entries, and an LR's response waits in the atomics unit. While a response waits, the front end keeps new and replayed loads out of load stage 0, which frees the response slot three cycles later. This bubble is registered, so the loads already in stages 0 to 2 still answer and block three pops, and four responses can be waiting when the first one leaves. The fifth entry is needed because the queue's full flag does not count a pop of the same cycle.
+
 The main pipe takes one operation a cycle, in this fixed priority: fill installs, snoops, replays, core stores and atomics (inner requests in the L2), maintenance, prefetches, PLRU touches, scrubs. Stage 0 arbitrates and applies the same-set interlock: it does not issue an operation whose set matches one in stage 1 or 2. Stage 1 reads the main tag copy and PLRU, and looks up the MSHR file, store-merge buffer and eviction buffer. Stage 2 decides and reads data. Stage 3 decodes the data, writes both tag copies and PLRU, queues data writes, allocates and updates MSHRs and eviction entries, and produces responses. An operation whose tag state depends on its data check writes both tag copies in stage 4 instead (see below). Stage-3 and stage-4 tag writes are bypassed to stage-1 reads of the same set.
 
 - The main pipe is the only writer of tag state, PLRU, MSHR allocation and eviction entries, so every state change of a line happens in one place and in pipe order.

@@ -42,7 +42,7 @@ Unit testbenches
      - ID steering, RACK and WACK order, AR hold on a pending RACK, ordering per ordering ID and exclusives, CR and CD order with retries and DVM, snoops held for a line kept out of the main pipe
    * - ``dv/unit/pipe``, ``dv/unit/smb``, ``dv/unit/amo``
      - replay queue, store-merge buffer, AMO ALU, core-port front end with the atomics unit
-     - wake-up rules (a wake-up registered in the cycle of its event, one waiter per free MSHR, a wake-up passed on, a waiter on a reused MSHR index not woken by the free of the index's previous holder), a posted repair taken within its bound under installs to its set every third cycle (``pipe_main``), byte-exact store merging and forwarding with whole-line entries taken by MakeUnique installs, AMO results against a reference, and NC and device atomics (``core_order_*``: an AMO refused at once, a release SC held until earlier stores are performed, reporting a failed store, and issued ahead of a load taken with it)
+     - wake-up rules (a wake-up registered in the cycle of its event, one waiter per free MSHR, a wake-up passed on, a waiter on a reused MSHR index not woken by the free of the index's previous holder), a posted repair taken within its bound under installs to its set every third cycle (``pipe_main``), byte-exact store merging and forwarding with whole-line entries taken by MakeUnique installs, AMO results against a reference, and NC and device atomics (``core_order_*``: an AMO refused at once, a release SC held until earlier stores are performed, reporting a failed store, and issued ahead of a load taken with it), and every response of the core-port front end delivered once (``core_rsp_*``: five NC and device load answers back to back while a load hit is taken every cycle, then random loads, replays, LRs, atomics, fences and NC stores with bypass answers held and released in runs)
    * - ``dv/unit/maint``
      - maintenance engine
      - the whole-cache flush walk against a behavioral main pipe and eviction buffer whose entries flip a generation at every completion, with some writes of the third flush cancelled as by a snoop, each of whose ways must be visited again before the flush ends, and CBO answers after a CMO broadcast with and without an R error (``maint_cbo_b0``)

@@ -77,7 +77,12 @@ module dz_pipe_core_if #(
 
   import dz_pkg::*;
 
-  localparam int unsigned RspDepth = 4;
+  // Bypass responses come one a cycle and cannot wait. The bubble is registered, so the loads
+  // already in stages 0 to 2 answer after the first response is queued and block its pop, and
+  // four responses wait when the pops start. The full flag ignores a pop of the same cycle, so
+  // a fifth entry takes the push of that cycle.
+  localparam int unsigned PipeAnswers = 3;  // load pipe answers after the bubble rises
+  localparam int unsigned RspDepth = PipeAnswers + 2;
   localparam int unsigned RspCountBits = $clog2(RspDepth + 1);
 
   ld_req_t ld_req;
@@ -313,6 +318,13 @@ module dz_pipe_core_if #(
 `ifndef SYNTHESIS
   assert property (@(posedge clk_i) disable iff (!rst_ni) byp_ld_rsp_valid_i |-> byp_q_space)
   else $error("dz_pipe_core_if: load response queue overflow");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) byp_q_space)
+  else $error("dz_pipe_core_if: load response queue full");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   lp_rsp_valid_i |-> int'(byp_q_count) <= PipeAnswers)
+  else $error("dz_pipe_core_if: load pipe answered in a cycle with too many responses waiting");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(lp_rsp_valid_i && $past(bubble_q, 3)))
   else $error("dz_pipe_core_if: load pipe answered in a bubble slot");

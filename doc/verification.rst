@@ -504,6 +504,10 @@ These directed tests (``dv/tests/dz_tb_rule_cases.svh`` and ``dv/tests/dz_tb_rul
      - two posted stores miss with 60-cycle reads, then a release SC (after an LR) or a release AMO goes to NC or device memory. It must be answered after the last R beat of both fills, and the SC's AW must follow them. With one fill failed, the SC answers ``DZ_ERR_BUS`` with result 1 and raises no AW, the AMO answers ``DZ_ERR_BUS``, BUS_READ is logged for the store's line, and the next fence answers without an error
    * - ``top_rule_amo_nc``
      - every AMO, 32 and 64 bit, to NC and device memory answers ``DZ_ERR_BUS`` within 500 cycles, sends nothing on AR or AW for its line, and leaves memory unchanged. The worst latency is printed, because the specification does not put a figure on it
+   * - ``top_rule_nc_rsp_burst``, ``top_b2_rule_nc_rsp_burst``
+     - five NC and device loads on ordering IDs 0, 0, 1, 1 and 2 are taken in five consecutive cycles and their reads are answered 20 cycles after AR, so the five R beats arrive back to back. Four lines are held UniqueClean, and a hit to one of them is taken in every cycle from the cycle after the fifth NC load, or up to 21 cycles later (8 rounds). Every load must be answered once, without an error and with the data in memory, and the scoreboard checks it too. A load that is never answered ends the run by the watchdog. The test prints the port events of the first round
+   * - ``top_rule_nc_rsp_replay``, ``top_b2_rule_nc_rsp_replay``
+     - as ``top_rule_nc_rsp_burst``, but the answers that meet the R beats come from replayed loads. Misses to two lines with loads merged behind them (as many as ``replay_entries``, at most 8) are followed by the NC loads after 0 to 40 cycles, and then a store miss to a line is followed by the NC loads after 0 to 40 cycles and by loads of the other words of that line. At least one round must answer three replayed loads between the first NC R beat and two cycles after the last. The test prints the most seen in one round
    * - ``top_rule_cbo_r_error``
      - CBO_CLEAN and CBO_FLUSH of a line not held, held SharedClean and held SharedDirty, whose CleanShared or CleanInvalid is answered SLVERR or DECERR. Exactly one broadcast is issued and the CBO answers ``DZ_ERR_BUS``. The next load of the line answers without an error
    * - ``top_rule_full_line_mu``

@@ -2322,6 +2322,8 @@
         "rule_amo_stream_snoop": t_rule_amo_stream_snoop();
         "rule_snoop_order_lock": t_rule_snoop_order_lock();
         "rule_clean_snoop_ue":  t_rule_clean_snoop_ue();
+        "rule_nc_rsp_burst":    t_rule_nc_rsp_burst();
+        "rule_nc_rsp_replay":   t_rule_nc_rsp_replay();
         default:               fail($sformatf("unknown test %s", name));
       endcase
     endtask

@@ -475,6 +475,7 @@
     `include "dz_tb_rule_cases.svh"
     `include "dz_tb_rule_write_cases.svh"
     `include "dz_tb_rule_lock_cases.svh"
+    `include "dz_tb_rule_port_cases.svh"
 
   endclass
 

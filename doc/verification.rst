@@ -550,6 +550,8 @@ These directed tests (``dv/tests/dz_tb_rule_cases.svh`` and ``dv/tests/dz_tb_rul
      - one core runs loads, stores, AMOs and LR/SC at full rate over 24 lines of four sets, with misses and dirty victims. W is never stalled and every B comes 19 cycles after the last W beat, so a B that waits a cycle behind another still meets the 20 cycles of the specification. Each WriteBack draws a ReadShared snoop of its line whose AC is offered 1 to 4 cycles after the AW (a quarter of the run each), and each SC or AMO draws a ReadOnce of its line 0 to 3 cycles after its request. Every CR must follow its AC handshake within 32 cycles (Latencies). The test prints the worst CR latency overall, for ReadShared snoops 1 to 4 cycles after their line's WriteBack AW, and for ReadOnce snoops whose AC came between an SC's or an AMO's request and its answer. Each of these cases must occur at least once
    * - ``top_b6_busy_resources``, ``top_b7_busy_resources``
      - ``mshrs`` + 4 load misses with 120-cycle reads must hit ``mshrs_all_busy``. Then dirty victims are made while the interconnect answers every write with its B 300 cycles after the last W beat, with the checker's B bound off meanwhile (a write is offered to AW only once earlier writes have sent their W beats, so holding WREADY would keep one write open), until ``eviction_writes_all_busy`` is hit or 4,000 cycles have passed, and the point must be hit. Every B still comes within the 20 cycles after the last W beat that the specification asks of the interconnect. The data is then checked by the final image
+   * - ``top_rule_scrub_starve``, ``top_b2_rule_scrub_starve``
+     - six lines of cache 0 are held Unique, clean and dirty in turn, and the core is otherwise idle with every ready high. Each case starts from a quiet cache, writes SCRUB_INTERVAL, sets CTRL.SCRUB_EN three cycles later, and queues a burst of loads 0 to 8 cycles after that: three loads of two lines (0x1046b0, 0x104768 and 0x104758), one to four lines in different banks, or two to four lines in one bank. Intervals 0 to 8 are swept, so the burst meets every phase of each interval (648 cases). Every load must be answered without an error within 200 cycles, a bound of the testbench, because the specification gives none (Core port). The scoreboard checks the data. A late case is reported and scrubbing is turned off, and the run ends unless the late loads are then answered within 2,000 cycles. The test prints the late cases and the worst latency per interval. On the RTL of a0181bc both runs fail at SCRUB_INTERVAL 3 only, 69 of 72 cases at build 0 and 66 at build 2, each with loads still unanswered after 200 cycles that are answered within about 16 cycles of the check once SCRUB_EN is cleared. The other intervals answer every load within 36 cycles at build 0 and 27 at build 2
 
 The bound of ``top_rule_evict_hold`` is the one the specification gives (Snoops), counted in CRs because the specification counts the hold in snoops and not in cycles from a port event. Snoops of the line may keep the entry from AWVALID for 16 cycles, and each CR handshake of the line falls in one of those cycles, because the write is not issued while a snoop of its line waits for its CR. After that only the snoops queued before the hold, at most ``snoop_entries``, are answered ahead of the write. A victim's entry exists once the miss that chose it has been answered, so the count starts there. A flush moves its line into the eviction buffer at a time the ports do not show, and the specification does not bound how long the flush waits behind the snoops, so flush rounds are held only to the 1,000-cycle stream.
 

@@ -2324,6 +2324,7 @@
         "rule_clean_snoop_ue":  t_rule_clean_snoop_ue();
         "rule_nc_rsp_burst":    t_rule_nc_rsp_burst();
         "rule_nc_rsp_replay":   t_rule_nc_rsp_replay();
+        "rule_scrub_starve":    t_rule_scrub_starve();
         default:               fail($sformatf("unknown test %s", name));
       endcase
     endtask

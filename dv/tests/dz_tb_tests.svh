@@ -476,6 +476,7 @@
     `include "dz_tb_rule_write_cases.svh"
     `include "dz_tb_rule_lock_cases.svh"
     `include "dz_tb_rule_port_cases.svh"
+    `include "dz_tb_rule_scrub_cases.svh"
 
   endclass
 

@@ -85,6 +85,7 @@ module dz_pipe_load #(
     output logic [WaitBits-1:0] rq_upd_wait_idx_o,
     output logic rq_upd_wait_gen_o,
     output logic rq_upd_main_o,
+    output logic rq_upd_lost_o,  // the pass lost its bank or the tag port
     // PLRU touch of a hit
     output logic touch_valid_o,
     output logic [SetBits-1:0] touch_set_o,
@@ -411,6 +412,7 @@ module dz_pipe_load #(
     rq_upd_wait_idx_o   = rq_alloc_wait_idx_o;
     rq_upd_wait_gen_o   = rq_alloc_wait_gen_o;
     rq_upd_main_o       = s2_to_main;
+    rq_upd_lost_o       = s2_load_q.replay && !s2_load_q.bus_err && !s2_gnt_q;
   end
 
   assign s1_follows_waiting = s2_valid_q && !s2_answer &&
@@ -467,6 +469,11 @@ module dz_pipe_load #(
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) s2_valid_q |-> $onehot0(s2_hit_vec))
   else $error("dz_pipe_load: a line hits in two ways");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   rq_upd_valid_o && rq_upd_lost_o |-> !rq_upd_done_o && !rq_upd_main_o &&
+                   (rq_upd_cond_o == DZ_RQ_READY))
+  else $error("dz_pipe_load: a replayed load that lost its bank was not replayed at once");
 `endif
 
 endmodule

@@ -37,6 +37,7 @@ module dz_pipe_replay #(
     input  logic [ WaitBits-1:0] lp_upd_wait_idx_i,
     input  logic                 lp_upd_wait_gen_i,
     input  logic                 lp_upd_main_i,
+    input  logic                 lp_upd_lost_i,        // the pass lost its bank or tag port
     // Result of a replayed load in main pipe stage 3
     input  logic                 mp_upd_valid_i,
     input  logic [  IdxBits-1:0] mp_upd_idx_i,
@@ -63,6 +64,8 @@ module dz_pipe_replay #(
     output logic [  TagBits-1:0] mp_issue_tag_o,
     output logic [ LineAddr-1:0] mp_issue_line_o,
     output logic [          2:0] mp_issue_size_o,
+    // Main-pipe hold for a load that lost its bank twice in a row
+    output logic                 lp_hold_o,
     // Wake-up events
     input  logic                 mshr_free_valid_i,    // main pipe freed an MSHR
     input  logic [ WaitBits-1:0] mshr_free_idx_i,
@@ -123,6 +126,7 @@ module dz_pipe_replay #(
   logic [Entries-1:0][WordBytes-1:0] fwd_mask_q;
   logic [Entries-1:0][WordBits-1:0] fwd_data_q;
   logic [Entries-1:0] zero_q;
+  logic [Entries-1:0] urgent_q;  // its last pass in the load pipe lost its bank
   logic [Entries-1:0][Entries-1:0] older_q;  // loads of the same core word that came first
   logic [Entries-1:0] older_wait;
   logic [Entries-1:0] alloc_older;
@@ -227,15 +231,15 @@ module dz_pipe_replay #(
   );
 
   // ISSUE SELECTION
-  // Round robin over the ready entries of each pipe. An offer the pipe refuses is held until it is
+  // Round robin over the ready entries of each pipe. An offer the pipe refuses is kept until it is
   // taken, so the turn moves only with an issue and a ready entry waits for at most Entries - 1
-  // issues of other entries to its pipe.
+  // issues of other entries of its kind to its pipe.
   logic [Entries-1:0] lp_ready_vec;
   logic [Entries-1:0] mp_ready_vec;
   logic [Entries-1:0] lp_pick;
   logic [Entries-1:0] mp_pick;
-  logic               lp_hold_q;
-  logic               mp_hold_q;
+  logic               lp_keep_q;
+  logic               mp_keep_q;
 
   // Loads of one core word issue in the order they arrived, so a later one never returns an older
   // value than an earlier one
@@ -250,17 +254,67 @@ module dz_pipe_replay #(
                                  main_q[entry] && !older_wait[entry];
   end
 
+  // URGENT LOADS
+  // While an entry is urgent the main pipe admits no source that reads or writes the data array.
+  // An urgent entry is offered only once that hold has been up for a cycle, because stage 0 of the
+  // main pipe in the two cycles before the load's stage 1 decides who owns its bank and its tag
+  // port. Urgent entries then go ahead of every other load, in turn among themselves.
+  logic [Entries-1:0] urgent_ready_vec;
+  logic [Entries-1:0] normal_ready_vec;
+  logic               lp_hold_q;
+  logic               armed_q;
+  logic               urgent_offer;
+  logic               urgent_keep_q;
+  logic [Entries-1:0] urgent_pick;
+  logic [IdxBits-1:0] urgent_idx;
+  logic [Entries-1:0] normal_pick;
+  logic [IdxBits-1:0] normal_idx;
+  logic               normal_valid;
+
+  assign urgent_ready_vec = lp_ready_vec & urgent_q;
+  assign normal_ready_vec = lp_ready_vec & ~urgent_q;
+  assign urgent_offer     = armed_q && (urgent_ready_vec != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lp_hold_q <= 1'b0;
+      armed_q   <= 1'b0;
+    end else begin
+      lp_hold_q <= (urgent_q != '0);
+      armed_q   <= lp_hold_q && (urgent_ready_vec != '0);
+    end
+  end
+
+  assign lp_hold_o = lp_hold_q;
+
+  dz_rr_arb #(
+      .N(Entries)
+  ) u_urgent_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (armed_q ? urgent_ready_vec : '0),
+      .hold_i     (urgent_keep_q),
+      .gnt_o      (urgent_pick),
+      .gnt_index_o(urgent_idx),
+      .gnt_valid_o()
+  );
+
+  // The other loads' turn stands still while urgent ones are offered
   dz_rr_arb #(
       .N(Entries)
   ) u_lp_arb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .req_i      (lp_ready_vec),
-      .hold_i     (lp_hold_q),
-      .gnt_o      (lp_pick),
-      .gnt_index_o(lp_issue_idx_o),
-      .gnt_valid_o(lp_issue_valid_o)
+      .req_i      (urgent_offer ? '0 : normal_ready_vec),
+      .hold_i     (lp_keep_q && !urgent_offer),
+      .gnt_o      (normal_pick),
+      .gnt_index_o(normal_idx),
+      .gnt_valid_o(normal_valid)
   );
+
+  assign lp_pick          = urgent_offer ? urgent_pick : normal_pick;
+  assign lp_issue_idx_o   = urgent_offer ? urgent_idx : normal_idx;
+  assign lp_issue_valid_o = urgent_offer || normal_valid;
 
   dz_rr_arb #(
       .N(Entries)
@@ -268,7 +322,7 @@ module dz_pipe_replay #(
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .req_i      (mp_ready_vec),
-      .hold_i     (mp_hold_q),
+      .hold_i     (mp_keep_q),
       .gnt_o      (mp_pick),
       .gnt_index_o(mp_issue_idx_o),
       .gnt_valid_o(mp_issue_valid_o)
@@ -276,11 +330,13 @@ module dz_pipe_replay #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      lp_hold_q <= 1'b0;
-      mp_hold_q <= 1'b0;
+      lp_keep_q     <= 1'b0;
+      urgent_keep_q <= 1'b0;
+      mp_keep_q     <= 1'b0;
     end else begin
-      lp_hold_q <= lp_issue_valid_o && !lp_issue_ready_i;
-      mp_hold_q <= mp_issue_valid_o && !mp_issue_ready_i;
+      lp_keep_q     <= urgent_offer ? lp_keep_q : (normal_valid && !lp_issue_ready_i);
+      urgent_keep_q <= urgent_offer && !lp_issue_ready_i;
+      mp_keep_q     <= mp_issue_valid_o && !mp_issue_ready_i;
     end
   end
 
@@ -363,6 +419,7 @@ module dz_pipe_replay #(
       fwd_mask_q <= '0;
       fwd_data_q <= '0;
       zero_q     <= '0;
+      urgent_q   <= '0;
       older_q    <= '0;
     end else begin
       for (int unsigned entry = 0; entry < Entries; entry++) begin
@@ -410,6 +467,7 @@ module dz_pipe_replay #(
           wait_idx_q[entry] <= lp_upd_wait_idx_i;
           wait_gen_q[entry] <= lp_upd_wait_gen_i;
           main_q[entry]     <= lp_upd_main_i;
+          urgent_q[entry]   <= lp_upd_lost_i && !lp_upd_done_i;
         end
         if (mp_upd_valid_i && (32'(mp_upd_idx_i) == entry)) begin
           token_q[entry]    <= 1'b0;
@@ -418,6 +476,7 @@ module dz_pipe_replay #(
           wait_idx_q[entry] <= mp_upd_wait_idx_i;
           wait_gen_q[entry] <= mp_upd_wait_gen_i;
           main_q[entry]     <= mp_upd_main_i;
+          urgent_q[entry]   <= 1'b0;
         end
 
         // A freed entry is dropped from every mask before its slot can be taken again
@@ -444,6 +503,7 @@ module dz_pipe_replay #(
           fwd_mask_q[entry] <= alloc_fwd_mask_i;
           fwd_data_q[entry] <= alloc_fwd_data_i;
           zero_q[entry]     <= alloc_zero_i && zero_pending_i;
+          urgent_q[entry]   <= 1'b0;
           older_q[entry]    <= alloc_older;
         end
       end
@@ -535,7 +595,8 @@ module dz_pipe_replay #(
     else $error("dz_pipe_replay: entry %0d issued before an older load of its core word", entry);
   end
 
-  // Bounded wait: issues or wake-ups of other entries while an entry is ready or waiting
+  // Bounded wait: issues or wake-ups of other entries while an entry is ready or waiting. Urgent
+  // loads pass the others, so a load is counted only against loads of its own kind.
   for (genvar entry = 0; entry < Entries; entry++) begin : gen_fair
     logic [CountBits-1:0] lp_passed_q;
     logic [CountBits-1:0] mp_passed_q;
@@ -549,7 +610,8 @@ module dz_pipe_replay #(
       end else begin
         if (!lp_ready_vec[entry]) begin
           lp_passed_q <= '0;
-        end else if (lp_issue_valid_o && lp_issue_ready_i && !lp_pick[entry]) begin
+        end else if (lp_issue_valid_o && lp_issue_ready_i && !lp_pick[entry] &&
+                     (urgent_offer == urgent_q[entry])) begin
           lp_passed_q <= lp_passed_q + 1'b1;
         end
         if (!mp_ready_vec[entry]) begin
@@ -571,6 +633,58 @@ module dz_pipe_replay #(
 
     assert property (@(posedge clk_i) disable iff (!rst_ni) any_passed_q < CountBits'(Entries))
     else $error("dz_pipe_replay: entry %0d passed over by %0d free-MSHR wake-ups", entry, Entries);
+  end
+
+  // Urgent loads
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (urgent_q & ~(valid_q & ~main_q)) == '0)
+  else $error("dz_pipe_replay: urgent entry that is free or bound for the main pipe");
+
+  for (genvar entry = 0; entry < Entries; entry++) begin : gen_urgent_cond
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     urgent_q[entry] |-> (cond_q[entry] == CondReady) || (cond_q[entry] == CondBusy))
+    else $error("dz_pipe_replay: urgent entry %0d sleeps on an event", entry);
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   lp_upd_valid_i && lp_upd_lost_i |-> !lp_upd_done_i && !lp_upd_main_i &&
+                   (lp_upd_cond_i == CondReady))
+  else $error("dz_pipe_replay: a pass that lost its bank was not sent back ready");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   lp_issue_valid_o && urgent_q[lp_issue_idx_o] |-> armed_q)
+  else $error("dz_pipe_replay: urgent entry offered before the main pipe was held");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   armed_q && (urgent_ready_vec != '0) |-> lp_issue_valid_o &&
+                   urgent_q[lp_issue_idx_o])
+  else $error("dz_pipe_replay: urgent entry not offered first");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) armed_q |-> lp_hold_q && $past(lp_hold_q))
+  else $error("dz_pipe_replay: urgent entry offered without two held cycles before it");
+
+  // Urgency bound, without bubbles, for the five repairs the repair queue and its reserved place
+  // can hold
+  localparam int unsigned Repairs = 5;
+  localparam int unsigned LostLimit = Cfg.bank_queue_entries + 4 + 3 + Cfg.mshrs + 3 + 2 * Repairs;
+  localparam int unsigned UrgentLimit = Entries + 4 + LostLimit * (Entries + 3);
+
+  for (genvar entry = 0; entry < Entries; entry++) begin : gen_urgent_bound
+    logic [15:0] urgent_cycles_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        urgent_cycles_q <= '0;
+      end else if (!urgent_q[entry]) begin
+        urgent_cycles_q <= '0;
+      end else if (!(urgent_offer && !lp_issue_ready_i) && (urgent_cycles_q != '1)) begin
+        urgent_cycles_q <= urgent_cycles_q + 1'b1;
+      end
+    end
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     urgent_q[entry] |-> 32'(urgent_cycles_q) < UrgentLimit)
+    else $error("dz_pipe_replay: entry %0d urgent for %0d cycles", entry, UrgentLimit);
   end
 `endif
 

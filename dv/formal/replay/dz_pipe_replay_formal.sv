@@ -21,6 +21,7 @@ module dz_pipe_replay_formal #(
     input logic [2:0] upd_cond_i,
     input logic       upd_wait_idx_i,
     input logic       upd_main_i,
+    input logic       upd_lost_i,          // the load pipe's pass lost its bank
     input logic       mshr_free_valid_i,
     input logic       mshr_free_idx_i,
     input logic       mshr_free_err_i,
@@ -62,6 +63,7 @@ module dz_pipe_replay_formal #(
   idx_t                      mp_issue_idx;
   logic [          3:0]      mp_issue_tag;
   logic [CountBits-1:0]      free_count;
+  logic                      lp_hold;
 
   logic                      lp_upd_valid;
   logic                      mp_upd_valid;
@@ -95,6 +97,7 @@ module dz_pipe_replay_formal #(
       .lp_upd_wait_idx_i  (upd_wait_idx_i),
       .lp_upd_wait_gen_i  (1'b0),
       .lp_upd_main_i      (upd_main_i),
+      .lp_upd_lost_i      (upd_lost_i),
       .mp_upd_valid_i     (mp_upd_valid),
       .mp_upd_idx_i       (mp_upd_idx),
       .mp_upd_done_i      (upd_done_i),
@@ -117,6 +120,7 @@ module dz_pipe_replay_formal #(
       .mp_issue_tag_o     (mp_issue_tag),
       .mp_issue_line_o    (),
       .mp_issue_size_o    (),
+      .lp_hold_o          (lp_hold),
       .mshr_free_valid_i  (mshr_free_valid_i),
       .mshr_free_idx_i    (mshr_free_idx_i),
       .mshr_free_gen_i    (1'b0),
@@ -197,6 +201,10 @@ module dz_pipe_replay_formal #(
       assume (mp_ready_result);
     end
     assume (upd_cond_i <= DZ_RQ_WAY);
+    // A pass that lost its bank goes back ready, as the load pipe sends it
+    if (upd_lost_i) begin
+      assume (!upd_done_i && !upd_main_i && upd_cond_i == DZ_RQ_READY);
+    end
     if (alloc_valid_i) begin
       assume (free_count != '0);
       assume (alloc_cond_i <= DZ_RQ_WAY);
@@ -470,18 +478,23 @@ module dz_pipe_replay_formal #(
   end
 
   // BOUNDED WAIT
-  // Issues of other entries to a pipe while the tracked request is ready for it, and wake-ups of
-  // other waiters while it waits for a free MSHR, never reach Entries.
+  // Issues of other entries of its kind (urgent or not) to a pipe while the tracked request is
+  // ready for it, and wake-ups of other waiters while it waits for a free MSHR, never reach
+  // Entries. A ready entry keeps its kind, because only a result changes it.
   logic                 trk_lp_ready;
   logic                 trk_mp_ready;
   logic                 trk_any_wait;
+  logic                 trk_urgent;
+  logic                 lp_fire_urgent;
   logic [CountBits-1:0] lp_passed_q;
   logic [CountBits-1:0] mp_passed_q;
   logic [CountBits-1:0] any_passed_q;
 
-  assign trk_lp_ready = trk_live_q && u_dut.lp_ready_vec[trk_idx_q];
-  assign trk_mp_ready = trk_live_q && u_dut.mp_ready_vec[trk_idx_q];
-  assign trk_any_wait = trk_live_q && u_dut.any_wait_vec[trk_idx_q];
+  assign trk_lp_ready   = trk_live_q && u_dut.lp_ready_vec[trk_idx_q];
+  assign trk_mp_ready   = trk_live_q && u_dut.mp_ready_vec[trk_idx_q];
+  assign trk_any_wait   = trk_live_q && u_dut.any_wait_vec[trk_idx_q];
+  assign trk_urgent     = u_dut.urgent_q[trk_idx_q];
+  assign lp_fire_urgent = u_dut.urgent_q[lp_issue_idx];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -491,7 +504,7 @@ module dz_pipe_replay_formal #(
     end else begin
       if (!trk_lp_ready) begin
         lp_passed_q <= '0;
-      end else if (lp_fire && lp_issue_idx != trk_idx_q) begin
+      end else if (lp_fire && lp_issue_idx != trk_idx_q && lp_fire_urgent == trk_urgent) begin
         lp_passed_q <= lp_passed_q + 1'b1;
       end
       if (!trk_mp_ready) begin
@@ -520,16 +533,24 @@ module dz_pipe_replay_formal #(
     return count;
   endfunction
 
+  // The load-pipe arbiter of the tracked request's kind
+  logic [Entries-1:0] trk_lp_above;
+  logic [Entries-1:0] trk_lp_last;
+  logic               trk_lp_keep;
+
+  assign trk_lp_above = trk_urgent ? u_dut.u_urgent_arb.above_last_q : u_dut.u_lp_arb.above_last_q;
+  assign trk_lp_last  = trk_urgent ? u_dut.u_urgent_arb.last_gnt_q : u_dut.u_lp_arb.last_gnt_q;
+  assign trk_lp_keep  = trk_urgent ? u_dut.urgent_keep_q : u_dut.lp_keep_q;
+
   logic [CountBits:0] lp_budget;
   logic [CountBits:0] mp_budget;
   logic [CountBits:0] any_budget;
 
   assign lp_budget = (CountBits + 1)'(lp_passed_q) +
-      (CountBits + 1)'(turns_ahead(u_dut.u_lp_arb.above_last_q, trk_idx_q)) +
-      (CountBits + 1)'(u_dut.lp_hold_q);
+      (CountBits + 1)'(turns_ahead(trk_lp_above, trk_idx_q)) + (CountBits + 1)'(trk_lp_keep);
   assign mp_budget = (CountBits + 1)'(mp_passed_q) +
       (CountBits + 1)'(turns_ahead(u_dut.u_mp_arb.above_last_q, trk_idx_q)) +
-      (CountBits + 1)'(u_dut.mp_hold_q);
+      (CountBits + 1)'(u_dut.mp_keep_q);
   assign any_budget = (CountBits + 1)'(any_passed_q) +
       (CountBits + 1)'(turns_ahead(u_dut.u_any_arb.above_last_q, trk_idx_q));
 
@@ -540,27 +561,31 @@ module dz_pipe_replay_formal #(
       any_wait_bounded : assert (any_passed_q < CountBits'(Entries));
 
       // Inductive strengthening: the count plus the turns still ahead stays within the bound.
-      // While the tracked entry itself is held, the next issue is its own.
-      if (trk_lp_ready && !(u_dut.lp_hold_q && u_dut.u_lp_arb.last_gnt_q[trk_idx_q])) begin
+      // While the tracked entry itself is kept, the next issue of its kind is its own.
+      if (trk_lp_ready && !(trk_lp_keep && trk_lp_last[trk_idx_q])) begin
         lp_budget_kept : assert (lp_budget < (CountBits + 1)'(Entries));
       end
-      if (trk_mp_ready && !(u_dut.mp_hold_q && u_dut.u_mp_arb.last_gnt_q[trk_idx_q])) begin
+      if (trk_mp_ready && !(u_dut.mp_keep_q && u_dut.u_mp_arb.last_gnt_q[trk_idx_q])) begin
         mp_budget_kept : assert (mp_budget < (CountBits + 1)'(Entries));
       end
       if (trk_any_wait) begin
         any_budget_kept : assert (any_budget < (CountBits + 1)'(Entries));
       end
-      if (u_dut.lp_hold_q) begin
-        lp_held_ready : assert ((u_dut.u_lp_arb.last_gnt_q & u_dut.lp_ready_vec) != '0);
+      if (u_dut.lp_keep_q) begin
+        lp_held_ready : assert ((u_dut.u_lp_arb.last_gnt_q & u_dut.normal_ready_vec) != '0);
       end
-      if (u_dut.mp_hold_q) begin
+      if (u_dut.urgent_keep_q) begin
+        urgent_held_ready : assert ((u_dut.u_urgent_arb.last_gnt_q & u_dut.urgent_ready_vec) != '0);
+        urgent_held_armed : assert (u_dut.armed_q);
+      end
+      if (u_dut.mp_keep_q) begin
         mp_held_ready : assert ((u_dut.u_mp_arb.last_gnt_q & u_dut.mp_ready_vec) != '0);
       end
     end
   end
 
   // Arbiter turn state is one winner and the entries above it
-  for (genvar arb = 0; arb < 3; arb++) begin : gen_turn
+  for (genvar arb = 0; arb < 4; arb++) begin : gen_turn
     logic [Entries-1:0] last;
     logic [Entries-1:0] above;
 
@@ -570,9 +595,12 @@ module dz_pipe_replay_formal #(
     end else if (arb == 1) begin : gen_mp
       assign last  = u_dut.u_mp_arb.last_gnt_q;
       assign above = u_dut.u_mp_arb.above_last_q;
-    end else begin : gen_any
+    end else if (arb == 2) begin : gen_any
       assign last  = u_dut.u_any_arb.last_gnt_q;
       assign above = u_dut.u_any_arb.above_last_q;
+    end else begin : gen_urgent
+      assign last  = u_dut.u_urgent_arb.last_gnt_q;
+      assign above = u_dut.u_urgent_arb.above_last_q;
     end
 
     always_comb begin
@@ -583,12 +611,62 @@ module dz_pipe_replay_formal #(
     end
   end
 
+  // URGENT LOADS
+  // An urgent entry is offered only while armed, armed means the main pipe was held in this cycle
+  // and the one before, and an armed urgent entry goes ahead of every other load. The hold stays
+  // up while an entry is urgent, whether it waits or is in the load pipe.
+  logic lp_hold_past_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lp_hold_past_q <= 1'b0;
+    end else begin
+      lp_hold_past_q <= lp_hold;
+    end
+  end
+
+  always_comb begin
+    if (!init_q) begin
+      if (lp_issue_valid && u_dut.urgent_q[lp_issue_idx]) begin
+        urgent_only_armed : assert (u_dut.armed_q);
+      end
+      if (u_dut.armed_q && u_dut.urgent_ready_vec != '0) begin
+        urgent_first : assert (lp_issue_valid && u_dut.urgent_q[lp_issue_idx]);
+      end
+      if (u_dut.armed_q) begin
+        armed_held : assert (lp_hold && lp_hold_past_q);
+      end
+    end
+  end
+
+  // Every urgent entry is waiting ready for the load pipe or is in it, and no older load of its
+  // word waits, as for every entry in a pipe
+  for (genvar entry = 0; entry < Entries; entry++) begin : gen_urgent
+    always_comb begin
+      if (!init_q) begin
+        if (in_lp_q[entry] || in_mp_q[entry]) begin
+          issued_in_order : assert (!u_dut.older_wait[entry]);
+        end
+        if (u_dut.urgent_q[entry]) begin
+          urgent_live : assert (u_dut.valid_q[entry] && !u_dut.main_q[entry]);
+          urgent_cond :
+          assert (u_dut.cond_q[entry] == DZ_RQ_READY && !in_mp_q[entry]
+                  || u_dut.cond_q[entry] == DZ_RQ_BUSY && in_lp_q[entry]);
+          urgent_in_order : assert (!u_dut.older_wait[entry]);
+        end
+      end
+    end
+  end
+
   // COVER
   always_comb begin
     if (!init_q) begin
       wake_at_registration : cover (trk_missed_q && trk_live_q);
       tracked_replayed : cover (trk_live_q && trk_upd && !upd_done_i && free_count == '0);
       tracked_passed : cover (lp_passed_q == CountBits'(Entries - 1));
+      urgent_passes : cover (trk_lp_ready && trk_urgent && !u_dut.armed_q
+                             && lp_issue_valid && !u_dut.urgent_q[lp_issue_idx]);
+      urgent_ahead : cover (lp_fire && lp_fire_urgent && u_dut.normal_ready_vec != '0);
       younger_released : cover (yng_live_q && trk_upd && upd_done_i
                                 && u_dut.cond_q[yng_idx_q] == DZ_RQ_READY);
       younger_held : cover (yng_live_q && trk_live_q && u_dut.cond_q[yng_idx_q] == DZ_RQ_READY

@@ -44,7 +44,11 @@ module dz_pipe_replay_sva #(
     input logic [  Entries-1:0]              valid_q,
     input logic [  Entries-1:0][        2:0] cond_q,
     input logic [  Entries-1:0][TagBits-1:0] tag_q,
-    input logic [  Entries-1:0]              free_onehot
+    input logic [  Entries-1:0]              free_onehot,
+    input logic [  Entries-1:0]              lp_ready_vec,
+    input logic [  Entries-1:0]              urgent_q,
+    input logic                              armed_q,
+    input logic                              lp_hold_o
 );
 
   import dz_pipe_pkg::*;
@@ -160,6 +164,26 @@ module dz_pipe_replay_sva #(
   assert property (mp_fire |-> valid_q[mp_issue_idx_o] && !in_pipe_q[mp_issue_idx_o])
   else $error("dz_pipe_replay_sva: entry %0d issued while in a pipe", mp_issue_idx_o);
 
+  // Urgent loads: offered only while armed and then ahead of every other load, armed only after
+  // two held cycles, and the hold kept while any entry is urgent
+  replay_urgent_only_armed :
+  assert property (lp_issue_valid_o && urgent_q[lp_issue_idx_o] |-> armed_q)
+  else $error("dz_pipe_replay_sva: urgent entry %0d offered while not armed", lp_issue_idx_o);
+
+  replay_urgent_first :
+  assert property (armed_q && (lp_ready_vec & urgent_q) != '0 |->
+                   lp_issue_valid_o && urgent_q[lp_issue_idx_o])
+  else $error("dz_pipe_replay_sva: entry %0d offered ahead of an armed urgent entry",
+              lp_issue_idx_o);
+
+  replay_armed_held :
+  assert property (armed_q |-> lp_hold_o && $past(lp_hold_o))
+  else $error("dz_pipe_replay_sva: armed without two held cycles");
+
+  replay_hold_while_urgent :
+  assert property (urgent_q != '0 |=> lp_hold_o)
+  else $error("dz_pipe_replay_sva: urgent entry without the main-pipe hold");
+
   for (genvar entry = 0; entry < Entries; entry++) begin : gen_entry
     logic final_result;
     logic registers;
@@ -238,5 +262,9 @@ bind dz_pipe_replay dz_pipe_replay_sva #(
     .valid_q           (valid_q),
     .cond_q            (cond_q),
     .tag_q             (tag_q),
-    .free_onehot       (free_onehot)
+    .free_onehot       (free_onehot),
+    .lp_ready_vec      (lp_ready_vec),
+    .urgent_q          (urgent_q),
+    .armed_q           (armed_q),
+    .lp_hold_o         (lp_hold_o)
 );

@@ -30,6 +30,8 @@ module tb_pipe_replay;
   logic                 lp_upd_done;
   logic [2:0]           lp_upd_cond;
   logic [WaitBits-1:0]  lp_upd_wait;
+  logic                 lp_upd_lost;
+  logic                 lp_hold;
   logic                 mp_upd_valid;
   logic [IdxBits-1:0]   mp_upd_idx;
   logic [2:0]           mp_upd_cond;
@@ -78,6 +80,7 @@ module tb_pipe_replay;
       .lp_upd_wait_idx_i (lp_upd_wait),
       .lp_upd_wait_gen_i (1'b0),
       .lp_upd_main_i     (1'b0),
+      .lp_upd_lost_i     (lp_upd_lost),
       .mp_upd_valid_i    (mp_upd_valid),
       .mp_upd_idx_i      (mp_upd_idx),
       .mp_upd_done_i     (1'b0),
@@ -100,6 +103,7 @@ module tb_pipe_replay;
       .mp_issue_tag_o    (mp_tag),
       .mp_issue_line_o   (),
       .mp_issue_size_o   (),
+      .lp_hold_o         (lp_hold),
       .mshr_free_valid_i (free_valid),
       .mshr_free_idx_i   (free_idx),
       .mshr_free_gen_i   (free_gen),
@@ -186,6 +190,28 @@ module tb_pipe_replay;
     mp_upd_cond  = cond;
     mp_upd_wait  = WaitBits'(wait_idx);
     mp_upd_main  = 1'b1;
+  endtask
+
+  // Waits for the load pipe's result of a tag, lost or final
+  task automatic wait_lost(int tag, int limit);
+    for (int cycle = 0; cycle < limit; cycle++) begin
+      if (lp_upd_valid && lp_upd_lost && (lp_s2_tag == TagBits'(tag))) begin
+        step();
+        return;
+      end
+      step();
+    end
+    fail($sformatf("tag %0d did not lose a pass within %0d cycles", tag, limit));
+  endtask
+
+  task automatic wait_done(int tag, int limit);
+    for (int cycle = 0; cycle < limit; cycle++) begin
+      if (lp_upd_valid && lp_upd_done && (lp_s2_tag == TagBits'(tag))) begin
+        return;
+      end
+      step();
+    end
+    fail($sformatf("tag %0d not answered within %0d cycles", tag, limit));
   endtask
 
   initial begin
@@ -376,6 +402,73 @@ module tb_pipe_replay;
       fail("queue not empty after the same-word case");
     end
 
+    // A load that loses its bank on a replayed pass becomes urgent. The main-pipe hold rises two
+    // cycles after that result, the load is offered one cycle later still, ahead of a waiting
+    // load whose offer the load pipe keeps refusing, and the hold falls two cycles after the
+    // result of a granted pass.
+    lp_log.delete();
+    lp_lose[13] = 2;
+    alloc_at(13, DZ_RQ_READY, 0, 1'b0, PaBits'(13) << 6);
+    step();
+    wait_lost(13, 6);
+    if (lp_hold) begin
+      fail("main-pipe hold raised one cycle after the lost pass");
+    end
+    if (lp_valid) begin
+      fail("urgent load offered one cycle after the lost pass");
+    end
+    alloc_at(14, DZ_RQ_READY, 0, 1'b0, PaBits'(14) << 6);
+    lp_refuse = 1'b1;
+    step();
+    if (!lp_hold) begin
+      fail("main-pipe hold not raised two cycles after the lost pass");
+    end
+    if (!lp_valid || (lp_tag != TagBits'(14))) begin
+      fail("waiting load not offered while the urgent load is not yet armed");
+    end
+    step();
+    if (!lp_valid || (lp_tag != TagBits'(13))) begin
+      fail("armed urgent load not offered ahead of the waiting load");
+    end
+    step();
+    if (!lp_valid || (lp_tag != TagBits'(13))) begin
+      fail("urgent load not offered again after a bubble");
+    end
+    lp_refuse = 1'b0;
+
+    // Its second urgent pass loses too: it keeps the hold and is offered again once armed
+    wait_lost(13, 4);
+    lp_refuse = 1'b1;
+    if (!lp_hold) begin
+      fail("main-pipe hold dropped after a lost urgent pass");
+    end
+    if (lp_valid && (lp_tag == TagBits'(13))) begin
+      fail("urgent load offered again before it was armed");
+    end
+    step();
+    lp_refuse = 1'b0;
+    if (!lp_hold || !lp_valid || (lp_tag != TagBits'(13))) begin
+      fail("urgent load not offered with the hold two cycles after its lost pass");
+    end
+
+    // The third pass is granted and the hold ends two cycles after its result
+    wait_done(13, 6);
+    for (int cycle = 1; cycle <= 3; cycle++) begin
+      step();
+      if (lp_hold != (cycle < 2)) begin
+        fail($sformatf("main-pipe hold %0d cycles after the granted pass is %0b", cycle, lp_hold));
+      end
+    end
+    repeat (6) step();
+    // The waiting load goes in the cycle after the urgent load's first urgent pass
+    if ((lp_log.size() != 4) || (lp_log[0] != 13) || (lp_log[1] != 13) || (lp_log[2] != 14) ||
+        (lp_log[3] != 13)) begin
+      fail($sformatf("urgent case issued %p, expected tags 13, 13, 14, 13", lp_log));
+    end
+    if (!empty) begin
+      fail("queue not empty after the urgent case");
+    end
+
     if (errors == 0) begin
       $display("PASS tb_pipe_replay");
     end else begin
@@ -385,20 +478,30 @@ module tb_pipe_replay;
     $finish;
   end
 
-  // Loads reissued to the load pipe finish there two cycles later
+  // Loads reissued to the load pipe finish there two cycles later, or lose their bank while the
+  // tag has losses left. A refused offer models a bubble of the core port.
   logic               lp_s1_valid = 1'b0;
   logic [IdxBits-1:0] lp_s1_idx;
+  logic [TagBits-1:0] lp_s1_tag;
   logic               lp_s2_valid = 1'b0;
   logic [IdxBits-1:0] lp_s2_idx;
+  logic [TagBits-1:0] lp_s2_tag;
+  logic               lp_refuse = 1'b0;
+  int                 lp_lose[int];
 
   always @(posedge clk) begin
+    if (lp_upd_valid && lp_upd_lost) begin
+      lp_lose[int'(lp_s2_tag)] = lp_lose[int'(lp_s2_tag)] - 1;
+    end
     lp_s2_valid <= lp_s1_valid;
     lp_s2_idx   <= lp_s1_idx;
+    lp_s2_tag   <= lp_s1_tag;
     lp_s1_valid <= lp_valid && lp_ready;
     lp_s1_idx   <= lp_idx;
+    lp_s1_tag   <= lp_tag;
   end
 
-  assign lp_ready = lp_valid;
+  assign lp_ready = lp_valid && !lp_refuse;
 
   // Tags taken by the load pipe, in order
   int lp_log[$];
@@ -412,7 +515,8 @@ module tb_pipe_replay;
   always_comb begin
     lp_upd_valid = lp_s2_valid;
     lp_upd_idx   = lp_s2_idx;
-    lp_upd_done  = 1'b1;
+    lp_upd_lost  = lp_s2_valid && lp_lose.exists(int'(lp_s2_tag)) && (lp_lose[int'(lp_s2_tag)] > 0);
+    lp_upd_done  = !lp_upd_lost;
   end
 
 endmodule

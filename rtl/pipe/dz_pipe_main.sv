@@ -186,6 +186,7 @@ module dz_pipe_main #(
     output logic [Banks-1:0][EccWords-1:0] data_wr_poison_o,
     input logic data_wr_space_i,
     input logic fill_hold_i,  // a fill write waits too long for the bank write queues
+    input logic lp_hold_i,  // a load that lost its bank twice is about to read it
     // MSHR file
     output logic [LineAddr-1:0] mshr_lk_line_o,
     input logic mshr_lk_hit_i,
@@ -442,6 +443,7 @@ module dz_pipe_main #(
       .clean_line_o      (clean_line),
       .data_wr_space_i   (data_wr_space_i),
       .fill_hold_i       (fill_hold_i),
+      .lp_hold_i         (lp_hold_i),
       .mshr_ent_op_i     (mshr_ent_op_i),
       .s1_valid_o        (s1_valid),
       .s1_op_o           (s1_op),

@@ -85,6 +85,7 @@ module dz_pipe_main_arb #(
     // Resources checked at issue
     input logic data_wr_space_i,
     input logic fill_hold_i,  // a fill write has waited too long for the bank write queues
+    input logic lp_hold_i,  // a load that lost its bank twice is about to read it
     input dz_mshr_pkg::dz_mshr_op_e [Mshrs-1:0] mshr_ent_op_i,
     // Stage registers
     output logic s1_valid_o,
@@ -190,7 +191,8 @@ module dz_pipe_main_arb #(
   // A fill write, a MakeUnique install or a posted repair that has waited HoldLimit cycles holds
   // every source that reads or writes the data array, so the bank write queues drain within a
   // few cycles. A repair that has waited that long also goes ahead of installs once. Installs
-  // that write no data and PLRU touches go on during the hold, so installs keep their pace.
+  // that write no data and PLRU touches go on during the hold, so installs keep their pace. The
+  // replay queue raises the same hold while a load that lost its bank twice in a row waits.
   localparam int unsigned HoldLimit = 8;
   localparam int unsigned WaitBits = 5;
 
@@ -202,7 +204,7 @@ module dz_pipe_main_arb #(
 
   assign inst_data     = mshr_ent_op_i[inst_idx_i] == DZ_MSHR_MAKE_UNIQUE;
   assign repair_urgent = 32'(repair_wait_q) >= HoldLimit;
-  assign hold          = fill_hold_i || repair_urgent || (32'(inst_wait_q) >= HoldLimit);
+  assign hold          = fill_hold_i || lp_hold_i || repair_urgent || (32'(inst_wait_q) >= HoldLimit);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -401,6 +403,13 @@ module dz_pipe_main_arb #(
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) pf_ready_o |-> pf_valid_i)
   else $error("dz_pipe_main_arb: prefetch taken that was not offered");
+
+  // Under the load hold only fill installs, touches and repairs that have waited HoldLimit cycles
+  // enter, and of these only the repairs read the data array or borrow the load tag port
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   lp_hold_i && s0_valid |-> (s0_op.op == DZ_MP_INSTALL) ||
+                   (s0_op.op == DZ_MP_TOUCH) || (scrub_ready_o && repair_urgent))
+  else $error("dz_pipe_main_arb: operation %0d entered stage 0 under the load hold", s0_op.op);
 
   // A held source waits for the data-array claims of stages 1 and 2 to end and for the bank write
   // queues to drain below their fill limit, at most 4 entries each, and then for its set. A

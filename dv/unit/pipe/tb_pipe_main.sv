@@ -273,6 +273,7 @@ module tb_pipe_main;
       .data_wr_poison_o   (),
       .data_wr_space_i    (1'b1),
       .fill_hold_i        (1'b0),
+      .lp_hold_i          (1'b0),
       .mshr_lk_line_o     (mshr_lk_line),
       .mshr_lk_hit_i      (mshr_lk_hit),
       .mshr_lk_idx_i      (mshr_lk_idx),

@@ -766,6 +766,8 @@ module dz_l1_cache #(
   logic [ WaitBits-1:0] rq_lp_upd_wait;
   logic                 rq_lp_upd_wait_gen;
   logic                 rq_lp_upd_main;
+  logic                 rq_lp_upd_lost;
+  logic                 rq_lp_hold;
   logic                 rq_mp_upd_valid;
   logic [   RqBits-1:0] rq_mp_upd_idx;
   logic [          2:0] rq_mp_upd_cond;
@@ -820,6 +822,7 @@ module dz_l1_cache #(
       .lp_upd_wait_idx_i  (rq_lp_upd_wait),
       .lp_upd_wait_gen_i  (rq_lp_upd_wait_gen),
       .lp_upd_main_i      (rq_lp_upd_main),
+      .lp_upd_lost_i      (rq_lp_upd_lost),
       .mp_upd_valid_i     (rq_mp_upd_valid),
       .mp_upd_idx_i       (rq_mp_upd_idx),
       .mp_upd_done_i      (1'b0),
@@ -843,6 +846,7 @@ module dz_l1_cache #(
       .mp_issue_tag_o     (),
       .mp_issue_line_o    (rq_mp_line),
       .mp_issue_size_o    (),
+      .lp_hold_o          (rq_lp_hold),
       .mshr_free_valid_i  (mshr_done_valid),
       .mshr_free_idx_i    (WaitBits'(mshr_done_idx)),
       .mshr_free_gen_i    (mshr_done_gen),
@@ -1017,6 +1021,7 @@ module dz_l1_cache #(
       .rq_upd_wait_idx_o  (rq_lp_upd_wait),
       .rq_upd_wait_gen_o  (rq_lp_upd_wait_gen),
       .rq_upd_main_o      (rq_lp_upd_main),
+      .rq_upd_lost_o      (rq_lp_upd_lost),
       .touch_valid_o      (lp_touch_valid),
       .touch_set_o        (lp_touch_set),
       .touch_way_o        (lp_touch_way),
@@ -1445,6 +1450,7 @@ module dz_l1_cache #(
       .data_wr_poison_o   (mp_wr_poison),
       .data_wr_space_i    (mp_wr_space),
       .fill_hold_i        (fill_hold),
+      .lp_hold_i          (rq_lp_hold),
       .mshr_lk_line_o     (mshr_mp_lk_line),
       .mshr_lk_hit_i      (mshr_mp_lk_hit),
       .mshr_lk_idx_i      (mshr_mp_lk_idx),

@@ -145,8 +145,20 @@ Cases that meet in the main pipe:
 - A fill install beside a store drain. An install reads nothing and claims nothing. Fill words enter the bank write queues through the fill port, which gives way only to a main-pipe push of the same cycle, never to a claim. A claim keeps the queue from draining into the bank. The fill wait bound still holds, because after 8 cycles of waiting stage 0 holds every source that claims. The MakeUnique install writes its line through the main-pipe push in stage 3, like any other write, so the hold also keeps it out of stage 0.
 - A snoop of a line that a miss chooses as its victim in the same cycle. Both are in one set, so the interlock puts one behind the other. When the miss goes first, its stage 2 reads every way of every bank (a free MSHR and a line not pending), its stage 3 picks the victim way from the registered victim, moves the line into the eviction buffer and writes the tag Invalid. The snoop's stage 1 comes in the cycle after that and finds the eviction entry, which answers it. When the snoop goes first, it reads every way in stage 2 and writes the new state in stage 3, and the miss then sees that state and chooses its victim from it.
 - A bank write-queue bypass of the word being read. Stage 2 looks up the set in every way of each claimed bank, with a push of the same cycle counted as the youngest entry of its way, and registers a hit and a slot per way. Stage 3 takes the hit and slot of the registered way. The slot still holds the word, because the bank did not drain in stage 2 and a push only writes a free entry.
-- A load to a claimed bank. The load loses its bank in stage 1 and goes to the replay queue, also when stage 2 then reads nothing in that bank. This is the load-rate cost of the plan. ``top_ldst_rate`` measures it with one open store entry, and ``top_ldst_copy_loop`` and ``top_ldst_copy_stride`` with a drain every eighth store and a drain of one partial word every store.
+- A load to a claimed bank. The load loses its bank in stage 1 and goes to the replay queue, also when stage 2 then reads nothing in that bank, and a second loss in a row makes it urgent (see below). This is the load-rate cost of the plan. ``top_ldst_rate`` measures it with one open store entry, and ``top_ldst_copy_loop`` and ``top_ldst_copy_stride`` with a drain every eighth store and a drain of one partial word every store.
 - An ECC cancel in stage 3. The word is decoded after the way select, and the cancel changes only what stage 3 puts into registers and queues, the stage-4 tag write among them. The operation behind it claims from its own registers, so the cancel reaches no RAM pin in that cycle.
+
+Loads that lose their bank twice
+--------------------------------
+
+A load that loses its bank is replayed and reaches load stage 1 again three cycles later. A main-pipe reader that comes back at the same pace (the timed scrub at an interval of 3 cycles, or any periodic snoop, victim read, drain, CBO or flush step) would take the same bank on every pass, so a load that loses twice in a row gets precedence.
+
+- Load stage 2 reports, with each result of a replayed load, whether its pass lost the data bank or the load tag port. Such a result marks the replay-queue entry urgent, and any other result of the entry clears the mark, as does a new allocation. A load therefore becomes urgent at its second lost pass in a row.
+- While any entry is urgent, the replay queue raises a registered hold to main-pipe stage 0. It is the stage-0 hold that a waiting fill write, MakeUnique install or repair raises. Under it only installs, PLRU touches and repairs that have waited 8 cycles are admitted, and of these only the repairs read a bank.
+- An urgent entry is offered to the load pipe only when the hold was also up in the cycle before (armed). Stage 0 in the two cycles before the load's stage 1 has then admitted no claim of its bank and no scrub or repair, which would borrow the load tag port in its stage 1.
+- Armed urgent entries go ahead of every other replayed load, round robin among themselves. The other loads keep their own turn, and an offer of theirs that the load pipe refused is kept for them meanwhile.
+
+A replayed load that loses its bank in stage 1 in cycle y is urgent in y+2, the hold is up in y+3, and the load is offered in y+4 and passes stage 1 in y+5. A bubble of the core-port front end or other armed urgent loads can delay the offer. The hold ends two cycles after the result of a pass that kept its bank. A pass that loses again keeps the entry urgent and the hold up, and the entry is offered again once it is armed. Under the hold an urgent pass can lose its bank only to a repair that has waited 8 cycles, or to the write queue of its bank when that queue is full or its oldest write has waited 8 cycles. The specification bounds how long a load stays urgent, and the replay queue asserts that bound.
 
 Misses and fills
 ================

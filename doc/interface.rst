@@ -285,7 +285,8 @@ Rules of the core port:
 
 - Every request gets exactly one response, except a plain ``DZ_ST_STORE``, which is posted and gets none.
 - Responses may come in any order. A tag is not reused on a channel until its response has been seen.
-- The port accepts one load and one store in every cycle while they hit different banks. With at least four store-merge entries (``smb_entries``) a copy loop runs at one load and one store per cycle. With fewer, the port waits for store-merge entries to drain, and DzCornerTiny, which has two, runs the loop at about 0.89 loads and 0.44 stores per cycle. A store drain that hits reads only the banks of its partial words. A snoop of a type that can carry data, a miss that moves a valid victim out, a CBO, a flush step and a scrub read every bank for one cycle, and a load that loses its bank to them is replayed, which can cost the port one load cycle each.
+- The port accepts one load and one store in every cycle while they hit different banks. With at least four store-merge entries (``smb_entries``) a copy loop runs at one load and one store per cycle. With fewer, the port waits for store-merge entries to drain, and DzCornerTiny, which has two, runs the loop at about 0.89 loads and 0.44 stores per cycle. A store drain that hits reads only the banks of its partial words. A snoop of a type that can carry data, a miss that moves a valid victim out, a CBO, a flush step and a scrub read every bank for one cycle, and a load that loses its bank to them is replayed, which can cost the port one load cycle each. Replayed loads go ahead of new loads, and a replayed load waits for at most ``replay_entries`` - 1 other replayed loads that are not urgent, besides the urgent ones. A replayed load that loses its bank, or the load tag port that a scrub or repair borrows, a second time in a row is made urgent. If that second lost pass is in load stage 1 in cycle y, the load passes stage 1 again in cycle y+5, no main-pipe operation admitted in cycles y+3 and y+4 reads a bank or borrows the tag port except as below, and a hit is answered in cycle y+7.
+- An urgent load can be delayed by a cycle in which the front end keeps load stage 0 free for an NC, device or atomic load response (a bubble), and by a cycle in which another urgent load ahead of it in turn is issued. Its pass can still lose the bank to a repair that has waited 8 cycles, or to the write queue of its bank when that queue is full or its oldest write has waited 8 cycles, and each such loss costs at most ``replay_entries`` + 3 cycles. While the load is urgent there are at most L = ``bank_queue_entries`` + ``mshrs`` + 10 + 2R such losses: the writes the queue held (at most ``bank_queue_entries`` + 4), the writes of the 3 operations already past main-pipe stage 0, one line of fill or MakeUnique data for each MSHR (at most ``mshrs`` + 3, because only those 3 operations can allocate one), and the read and the write of each of the R repairs taken meanwhile. R is at most 5 (the repair queue and its reserved place) unless new ECC errors are found meanwhile. A load therefore stays urgent, and is passed through stage 1 with its bank granted, within (``replay_entries`` + 4) + L times (``replay_entries`` + 3) cycles of its second lost pass, not counting bubbles. With R = 5 this is 1,108 cycles at the L1 default and 176 cycles at DzCornerTiny.
 - A cacheable load that hits is answered in cycle 3 when its request handshake is in cycle 0. A load that misses, loses its data bank to the main pipe, meets an ECC error or finds its line pending is replayed and answered later.
 - A load accepted in the same cycle as a store is younger than that store. Every load sees every older store, SC, AMO and CBO_ZERO of this core to the same bytes.
 - Stores to different lines may be performed in any order. A fence is answered when every older store (cacheable or not) has been performed and every older CBO has completed. A cacheable store is performed when its line is Unique in this cache with the data written. An NC or device store is performed when its B has arrived.

@@ -44,7 +44,7 @@ How the proofs are built
 - A "tracked" item is chosen by the solver: a symbolic data value (FIFO), a symbolic CR value given to one snoop (snoop unit), or one entry index (MSHR file, eviction buffer). Because the choice is free, a property shown for the tracked item holds for every item.
 - Unbounded proofs use ``abc pdr`` or k-induction with ``smtbmc`` (yices, or bitwuzla for the eviction buffer, where yices stalls in the base case). For k-induction the harnesses add invariants that tie the reference state to the RTL registers, for example the fill buffer contents of the MSHR file and the W-order FIFO of the eviction buffer. These invariants are assertions too, so they are proved and never assumed.
 - Each unit has a cover task that reaches the interesting corners (a full queue, a retried snoop, a cancelled eviction, an install after a whole line) to show that the assumptions leave the properties something to check.
-- We checked that the proofs can fail by running hand-made faults in a scratch copy: a FIFO count that never decrements, a write to the read pointer, an arbiter that ignores its turn, a replay queue that forgets recent MSHR frees, an allocation that overwrites entry 0, a snoop head that answers before the main pipe, an allocation into the commanded instead of the free MSHR, fill words tagged with the wrong MSHR, an AW arbiter that ignores pipe snoops, B responses that are not reported, a replay queue whose loads ignore older loads of their word, an allocation that drops the older loads from its mask, and a snoop unit that lets a younger slot take the buffer kept for the two oldest. Each was caught.
+- We checked that the proofs can fail by running hand-made faults in a scratch copy: a FIFO count that never decrements, a write to the read pointer, an arbiter that ignores its turn, a replay queue that forgets recent MSHR frees, an allocation that overwrites entry 0, a snoop head that answers before the main pipe, an allocation into the commanded instead of the free MSHR, fill words tagged with the wrong MSHR, an AW arbiter that ignores pipe snoops, B responses that are not reported, a replay queue whose loads ignore older loads of their word, an allocation that drops the older loads from its mask, a replay queue that offers an urgent load before it is armed, and a snoop unit that lets a younger slot take the buffer kept for the two oldest. Each was caught.
 
 Primitives
 ==========
@@ -213,6 +213,7 @@ The harness uses ``DzCornerTiny`` with 4 replay entries (2 MSHRs, 2 eviction ent
 
 - A new waiting load registers only while ``free_count_o`` is not zero, with any wait condition except BUSY.
 - An issue handshake only while the queue offers one. Each pipe returns one result for every request it took, 2 (load pipe) or 3 (main pipe) cycles after the issue at the earliest, with any new condition or done.
+- A load-pipe result may report a pass that lost its bank. Such a result is not done, not bound for the main pipe and ready, as the load pipe sends it.
 - MSHR frees, eviction completions and the any-MSHR wake-up are free.
 - Each new request carries one of four core-word addresses, so loads of one word and of different words meet.
 
@@ -239,12 +240,21 @@ The tracked request has a tag that no other live request carries. Its entry is r
    * - A load is issued to neither pipe while an older load of its core word waits
      - ``younger_after_older``
      - the queue's own ``gen_word_order`` assertion
+   * - An urgent entry is offered to the load pipe only while armed, and an armed urgent entry goes ahead of every other entry
+     - ``urgent_only_armed``, ``urgent_first``
+     - ``replay_urgent_only_armed``, ``replay_urgent_first``
+   * - An entry is armed only after the main-pipe hold was up in that cycle and the one before, and the hold stays up while an entry is urgent
+     - ``armed_held``
+     - ``replay_armed_held``, ``replay_hold_while_urgent``
+   * - An urgent entry is live, bound for the load pipe, and ready for it or in it
+     - ``urgent_live``, ``urgent_cond``, ``urgent_in_order``
+     - the queue's own urgent-entry assertions
 
 For the same-word order the solver marks a second load (``mark_younger_i``), allocated while the tracked request waits and for its core word. The pair ends when either load is answered. The younger load must not be issued while the tracked one is live, which stands for every pair of loads of one word because both choices are free. The queue's own assertion numbers every allocation with a 32-bit counter instead, which a proof cannot afford. The invariants ``younger_kept``, ``younger_word``, ``younger_behind`` and ``tracked_word`` tie the pair to the queue's entry, address and older-load registers. The covers ``younger_held`` (the younger load ready but held back) and ``younger_released`` (the older load answered with the younger one ready) show that the order is exercised.
 
 The proof is unbounded by 8-step k-induction. The checker module reads the queue's entry registers through its ``bind`` connections, because the wake-up rule is about the entry's sleeping state.
 
-Each pipe chooses among the ready entries round robin, and a load is not ready while an older load of its core word waits. The harness counts the issues of other entries to a pipe while the tracked request is ready for it, and the any-MSHR wake-ups of other waiters while it waits for one, and proves that neither count reaches the number of entries (``lp_wait_bounded``, ``mp_wait_bounded``, ``any_wait_bounded``, with the arbiter turn kept in ``*_budget_kept``). The cover ``tracked_passed`` reaches the bound of three passes. The SVA twins of these bounds are the queue's own ``gen_fair`` assertions.
+Each pipe chooses among the ready entries round robin, and a load is not ready while an older load of its core word waits. Urgent loads have an arbiter of their own in the load pipe, and the other loads' turn stands still while urgent ones are offered. The harness counts the issues of other entries of the tracked request's kind (urgent or not) to a pipe while it is ready for it, and the any-MSHR wake-ups of other waiters while it waits for one, and proves that neither count reaches the number of entries (``lp_wait_bounded``, ``mp_wait_bounded``, ``any_wait_bounded``, with the arbiter turn kept in ``*_budget_kept``). A ready entry keeps its kind, because only a result changes it. The cover ``tracked_passed`` reaches the bound of three passes, ``urgent_passes`` shows another load issued while an urgent one waits to be armed, and ``urgent_ahead`` an urgent load issued ahead of a ready one. The SVA twins of these bounds are the queue's own ``gen_fair`` assertions.
 
 Results
 =======

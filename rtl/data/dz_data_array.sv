@@ -17,6 +17,7 @@ module dz_data_array #(
     input  logic                                             lp_rd_en_i,
     input  logic [ IdxBits-1:0]                              lp_rd_set_i,
     input  logic [BankBits-1:0]                              lp_rd_bank_i,
+    input  logic                                             lp_rd_protect_i,  // urgent load
     output logic                                             lp_rd_gnt_o,
     output logic [    Ways-1:0][DataBits-1:0]                lp_rd_data_o,
     output logic [    Ways-1:0]                              lp_rd_ce_o,
@@ -73,6 +74,7 @@ module dz_data_array #(
   logic [Banks-1:0]                             fill_space;
   logic [Banks-1:0]                             main_space;
   logic [Banks-1:0]                             urgent;
+  logic [Banks-1:0]                             at_mark;
   logic [Banks-1:0]                             empty;
   logic [Banks-1:0][    Ways-1:0]               queue_lp_hit;
   logic [Banks-1:0][    Ways-1:0][SlotBits-1:0] queue_lp_slot;
@@ -85,8 +87,12 @@ module dz_data_array #(
   // BANK ARBITRATION
   // A main-pipe read always wins. An urgent queue comes next and the load pipe
   // loses its bank for that cycle. Otherwise a queue drains whenever its bank is idle.
+  // A queue that is urgent only by the age of its head gives way to a protected load
+  // read and drains in the next cycle, so a drain timed by the fill beats cannot meet
+  // the same urgent load on every pass. A queue at its fill mark still wins.
   logic [Banks-1:0]                             mp_use;
   logic [Banks-1:0]                             lp_want;
+  logic [Banks-1:0]                             take;
   logic [Banks-1:0]                             lp_blocked;
   logic [Banks-1:0]                             lp_read;
   logic [Banks-1:0]                             drain;
@@ -94,9 +100,10 @@ module dz_data_array #(
   for (genvar bank = 0; bank < Banks; bank++) begin : gen_arbitrate
     assign mp_use[bank] = mp_rd_en_i && mp_rd_bank_mask_i[bank];
     assign lp_want[bank] = lp_rd_en_i && (32'(lp_rd_bank_i) == bank);
-    assign lp_blocked[bank] = lp_want[bank] && (mp_use[bank] || urgent[bank]);
+    assign take[bank] = urgent[bank] && (at_mark[bank] || !lp_rd_protect_i);
+    assign lp_blocked[bank] = lp_want[bank] && (mp_use[bank] || take[bank]);
     assign lp_read[bank] = lp_want[bank] && lp_rd_gnt_o;
-    assign drain[bank] = head_valid[bank] && !mp_use[bank] && (urgent[bank] || !lp_want[bank]);
+    assign drain[bank] = head_valid[bank] && !mp_use[bank] && (take[bank] || !lp_want[bank]);
   end
 
   assign lp_rd_gnt_o = lp_rd_en_i && (lp_blocked == '0);
@@ -172,6 +179,7 @@ module dz_data_array #(
         .fill_space_o (fill_space[bank]),
         .main_space_o (main_space[bank]),
         .urgent_o     (urgent[bank]),
+        .at_mark_o    (at_mark[bank]),
         .empty_o      (empty[bank]),
         .lp_lookup_i  (lp_read[bank]),
         .lp_set_i     (lp_rd_set_i),
@@ -336,6 +344,17 @@ module dz_data_array #(
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) lp_rd_en_i |-> (32'(lp_rd_bank_i) < Banks))
   else $error("dz_data_array: load-pipe bank out of range");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lp_rd_protect_i |-> lp_rd_en_i)
+  else $error("dz_data_array: protected load read without a read");
+
+  // A protected read is refused only by a main-pipe read or a queue at its fill mark
+  for (genvar bank = 0; bank < Banks; bank++) begin : gen_protect_assert
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     lp_want[bank] && lp_rd_protect_i && !lp_rd_gnt_o |-> mp_use[bank] ||
+                     at_mark[bank])
+    else $error("dz_data_array: protected read of bank %0d lost to an aged drain", bank);
+  end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    mp_rd_en_i |-> (mp_rd_bank_mask_i != '0) && (mp_rd_way_mask_i != '0))

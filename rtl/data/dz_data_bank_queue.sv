@@ -30,6 +30,7 @@ module dz_data_bank_queue #(
     output logic                              fill_space_o,   // a fill push fits
     output logic                              main_space_o,   // registered, four free slots
     output logic                              urgent_o,       // drain before the load pipe
+    output logic                              at_mark_o,      // urgent by count, not only by age
     output logic                              empty_o,
     // Load-pipe bypass, every way of one set, results the next cycle
     input  logic                              lp_lookup_i,
@@ -151,7 +152,8 @@ module dz_data_bank_queue #(
   assign empty_o = (count_q == '0);
   assign fill_space_o = (32'(count_q) < FillLimit);
   assign main_space_o = main_space_q;
-  assign urgent_o = !empty_o && ((32'(count_q) >= FillLimit) || (32'(head_age_q) == AgeLimit - 1));
+  assign at_mark_o = (32'(count_q) >= FillLimit);
+  assign urgent_o = !empty_o && (at_mark_o || (32'(head_age_q) == AgeLimit - 1));
 
   // HEAD
   word_t head_word;

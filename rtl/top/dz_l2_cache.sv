@@ -283,6 +283,7 @@ module dz_l2_cache #(
       .lp_rd_en_i       (1'b0),
       .lp_rd_set_i      ('0),
       .lp_rd_bank_i     ('0),
+      .lp_rd_protect_i  (1'b0),
       .lp_rd_gnt_o      (),
       .lp_rd_data_o     (),
       .lp_rd_ce_o       (),

@@ -53,6 +53,7 @@ module tb_data_array #(
   logic                                             lp_rd_en;
   logic [ IdxBits-1:0]                              lp_rd_set;
   logic [BankBits-1:0]                              lp_rd_bank;
+  logic                                             lp_rd_protect;
   logic                                             lp_rd_gnt;
   logic [    Ways-1:0][DataBits-1:0]                lp_rd_data;
   logic [    Ways-1:0]                              lp_rd_ce;
@@ -96,6 +97,7 @@ module tb_data_array #(
       .lp_rd_en_i       (lp_rd_en),
       .lp_rd_set_i      (lp_rd_set),
       .lp_rd_bank_i     (lp_rd_bank),
+      .lp_rd_protect_i  (lp_rd_protect),
       .lp_rd_gnt_o      (lp_rd_gnt),
       .lp_rd_data_o     (lp_rd_data),
       .lp_rd_ce_o       (lp_rd_ce),
@@ -280,6 +282,7 @@ module tb_data_array #(
     lp_rd_en        = 1'b0;
     lp_rd_set       = '0;
     lp_rd_bank      = '0;
+    lp_rd_protect   = 1'b0;
     mp_rd_en        = 1'b0;
     mp_rd_set       = '0;
     mp_rd_way       = '0;
@@ -455,6 +458,7 @@ module tb_data_array #(
       lp_rd_bank = BankBits'($urandom_range(0, Banks - 1));
     end
     lp_rd_set = random_set();
+    lp_rd_protect = lp_rd_en && ($urandom_range(0, 3) == 0);
     mp_rd_en = allow_mp && !fill_hold_q[1] && ($urandom_range(0, 4) == 0);
     mp_rd_set = random_set();
     mp_rd_way = WayBits'($urandom_range(0, Ways - 1));
@@ -578,8 +582,9 @@ module tb_data_array #(
         end
         drive_fill(fill);
         random_reads(1'b0);
-        lp_rd_en   = 1'b1;
-        lp_rd_bank = BankBits'(bank);
+        lp_rd_en      = 1'b1;
+        lp_rd_bank    = BankBits'(bank);
+        lp_rd_protect = 1'b0;
         settle_cycle();
         if (!lp_rd_gnt && (first_denied == 0)) first_denied = step;
       end
@@ -589,9 +594,45 @@ module tb_data_array #(
       check("aged write not drained", wq_empty);
     end
 
+    // AGING UNDER PROTECTED READS
+    // A protected read of the bank keeps it from a write that is urgent only by age. The write
+    // drains in the first cycle the read is not protected.
+    for (int unsigned bank = 0; bank < Banks; bank++) begin
+      int unsigned protected_denied;
+      protected_denied = 0;
+      first_denied = 0;
+      for (int unsigned step = 0; step < AgeLimit + 6; step++) begin
+        @(negedge clk);
+        cycle++;
+        #1;
+        check_reads();
+        advance_mp_writes(1'b0);
+        fill.valid = 1'b0;
+        if (step == 0) begin
+          fill = random_write();
+          fill.mask = '0;
+          fill.mask[bank] = 1'b1;
+        end
+        drive_fill(fill);
+        random_reads(1'b0);
+        lp_rd_en      = 1'b1;
+        lp_rd_bank    = BankBits'(bank);
+        lp_rd_protect = (step < AgeLimit + 4);
+        settle_cycle();
+        if (!lp_rd_gnt && lp_rd_protect) protected_denied++;
+        if (!lp_rd_gnt && (first_denied == 0)) first_denied = step;
+      end
+      check($sformatf("aged write in bank %0d took the bank from %0d protected reads", bank,
+                      protected_denied), protected_denied == 0);
+      check($sformatf("aged write in bank %0d drained at step %0d, not after the protected reads",
+                      bank, first_denied), first_denied == AgeLimit + 4);
+      check("aged write not drained after the protected reads", wq_empty);
+    end
+
     // FULL QUEUE
     // Fills into a bank the load pipe reads every cycle: the queue takes the
-    // bank once it holds FillLimit writes, before any entry is aged
+    // bank once it holds FillLimit writes, before any entry is aged, also from
+    // a protected read in every other bank
     for (int unsigned bank = 0; bank < Banks; bank++) begin
       first_denied = 0;
       for (int unsigned step = 0; step < FillLimit + 3; step++) begin
@@ -607,8 +648,9 @@ module tb_data_array #(
         end
         drive_fill(fill);
         random_reads(1'b0);
-        lp_rd_en   = 1'b1;
-        lp_rd_bank = BankBits'(bank);
+        lp_rd_en      = 1'b1;
+        lp_rd_bank    = BankBits'(bank);
+        lp_rd_protect = bank[0];
         settle_cycle();
         if (!lp_rd_gnt && (first_denied == 0)) first_denied = step;
       end

@@ -37,6 +37,7 @@ module dz_pipe_load #(
     input logic [WordBytes-1:0] rq_fwd_mask_i,
     input logic [WordBits-1:0] rq_fwd_data_i,
     input logic rq_zero_i,
+    input logic rq_urgent_i,  // offered as an armed urgent load
     input logic bubble_i,  // leave stage 3 free
     // Lines of older CBO_ZERO operations not yet performed: their loads replay
     input logic [1:0] zero_valid_i,
@@ -47,7 +48,9 @@ module dz_pipe_load #(
     output logic data_rd_en_o,
     output logic [SetBits-1:0] data_rd_set_o,
     output logic [BankBits-1:0] data_rd_bank_o,
+    output logic data_rd_protect_o,  // an urgent load's pass
     input logic data_rd_gnt_i,
+    input logic data_rd_exempt_i,  // only work that the load hold lets through took the bank or port
     output logic [LineAddr-1:0] smb_lk_line_o,
     output logic [BankBits-1:0] smb_lk_bank_o,
     input logic [WordBytes-1:0] smb_lk_mask_i,
@@ -78,6 +81,7 @@ module dz_pipe_load #(
     output logic [WordBytes-1:0] rq_alloc_fwd_mask_o,
     output logic [WordBits-1:0] rq_alloc_fwd_data_o,
     output logic rq_alloc_zero_o,
+    output logic rq_alloc_lost_o,  // the first pass lost its bank or the tag port
     output logic rq_upd_valid_o,
     output logic [RqBits-1:0] rq_upd_idx_o,
     output logic rq_upd_done_o,
@@ -86,6 +90,7 @@ module dz_pipe_load #(
     output logic rq_upd_wait_gen_o,
     output logic rq_upd_main_o,
     output logic rq_upd_lost_o,  // the pass lost its bank or the tag port
+    output logic rq_upd_exempt_o,  // and lost it only to work that the load hold lets through
     // PLRU touch of a hit
     output logic touch_valid_o,
     output logic [SetBits-1:0] touch_set_o,
@@ -121,6 +126,7 @@ module dz_pipe_load #(
     logic [WordBytes-1:0] fwd_mask;
     logic [WordBits-1:0]  fwd_data;
     logic                 zero;        // younger than a pending CBO_ZERO of its line
+    logic                 urgent;
   } load_t;
 
   // STAGE 0
@@ -141,7 +147,8 @@ module dz_pipe_load #(
           size: rq_size_i,
           fwd_mask: rq_fwd_mask_i,
           fwd_data: rq_fwd_data_i,
-          zero: rq_zero_i
+          zero: rq_zero_i,
+          urgent: rq_urgent_i
       };
     end else begin
       s0_load = '{
@@ -153,7 +160,8 @@ module dz_pipe_load #(
           size: ld_size_i,
           fwd_mask: '0,
           fwd_data: '0,
-          zero: 1'b1
+          zero: 1'b1,
+          urgent: 1'b0
       };
     end
   end
@@ -191,6 +199,7 @@ module dz_pipe_load #(
   assign data_rd_en_o   = s1_valid_q;
   assign data_rd_set_o  = s1_set;
   assign data_rd_bank_o = s1_bank;
+  assign data_rd_protect_o = s1_valid_q && s1_load_q.urgent;
   assign smb_lk_line_o  = s1_line;
   assign smb_lk_bank_o  = s1_bank;
   assign mshr_lk_line_o = s1_line;
@@ -207,6 +216,7 @@ module dz_pipe_load #(
   load_t                 s2_load_q;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                  s2_gnt_q;
+  logic                  s2_exempt_q;
   logic                  s2_zero_q;
   logic                  s2_order_q;
   logic  [WordBytes-1:0] s2_fwd_mask_q;
@@ -220,6 +230,7 @@ module dz_pipe_load #(
       s2_valid_q    <= 1'b0;
       s2_load_q     <= '0;
       s2_gnt_q      <= 1'b0;
+      s2_exempt_q   <= 1'b0;
       s2_zero_q     <= 1'b0;
       s2_order_q    <= 1'b0;
       s2_fwd_mask_q <= '0;
@@ -232,6 +243,7 @@ module dz_pipe_load #(
       if (s1_valid_q) begin
         s2_load_q     <= s1_load_q;
         s2_gnt_q      <= data_rd_gnt_i;
+        s2_exempt_q   <= data_rd_exempt_i;
         // Older loads of the line are not held, so they never see the zero line
         s2_zero_q     <= s1_load_q.zero &&
                          ((zero_valid_i[0] && (zero_line_i[0] == s1_line)) ||
@@ -404,6 +416,7 @@ module dz_pipe_load #(
     rq_alloc_fwd_mask_o = s2_zero_q ? '0 : s2_fwd_mask_q;
     rq_alloc_fwd_data_o = s2_fwd_data_q;
     rq_alloc_zero_o     = s2_zero_q;
+    rq_alloc_lost_o     = !s2_gnt_q;
 
     rq_upd_valid_o      = s2_valid_q && s2_load_q.replay;
     rq_upd_idx_o        = s2_load_q.rq_idx;
@@ -413,6 +426,7 @@ module dz_pipe_load #(
     rq_upd_wait_gen_o   = rq_alloc_wait_gen_o;
     rq_upd_main_o       = s2_to_main;
     rq_upd_lost_o       = s2_load_q.replay && !s2_load_q.bus_err && !s2_gnt_q;
+    rq_upd_exempt_o     = rq_upd_lost_o && s2_exempt_q;
   end
 
   assign s1_follows_waiting = s2_valid_q && !s2_answer &&
@@ -474,6 +488,16 @@ module dz_pipe_load #(
                    rq_upd_valid_o && rq_upd_lost_o |-> !rq_upd_done_o && !rq_upd_main_o &&
                    (rq_upd_cond_o == DZ_RQ_READY))
   else $error("dz_pipe_load: a replayed load that lost its bank was not replayed at once");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   rq_alloc_valid_o && rq_alloc_lost_o |-> !rq_alloc_main_o &&
+                   (rq_alloc_cond_o == DZ_RQ_READY))
+  else $error("dz_pipe_load: a new load that lost its bank was not queued ready");
+
+  // Only a bubble keeps an urgent load out of stage 0
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   rq_valid_i && rq_urgent_i && !bubble_i |-> rq_ready_o)
+  else $error("dz_pipe_load: urgent replay refused without a bubble");
 `endif
 
 endmodule

@@ -28,6 +28,7 @@ module dz_pipe_replay #(
     input  logic [WordBytes-1:0] alloc_fwd_mask_i,     // store bytes seen at the first lookup
     input  logic [ WordBits-1:0] alloc_fwd_data_i,
     input  logic                 alloc_zero_i,         // younger than a pending CBO_ZERO
+    input  logic                 alloc_lost_i,         // its first pass lost its bank or tag port
     input  logic                 zero_pending_i,       // a CBO_ZERO is taken and not answered
     // Result of a replayed load in load pipe stage 2
     input  logic                 lp_upd_valid_i,
@@ -38,6 +39,7 @@ module dz_pipe_replay #(
     input  logic                 lp_upd_wait_gen_i,
     input  logic                 lp_upd_main_i,
     input  logic                 lp_upd_lost_i,        // the pass lost its bank or tag port
+    input  logic                 lp_upd_exempt_i,      // only to work the load hold lets through
     // Result of a replayed load in main pipe stage 3
     input  logic                 mp_upd_valid_i,
     input  logic [  IdxBits-1:0] mp_upd_idx_i,
@@ -57,6 +59,7 @@ module dz_pipe_replay #(
     output logic [WordBytes-1:0] lp_issue_fwd_mask_o,
     output logic [ WordBits-1:0] lp_issue_fwd_data_o,
     output logic                 lp_issue_zero_o,
+    output logic                 lp_issue_urgent_o,
     // Issue to the main pipe
     output logic                 mp_issue_valid_o,
     input  logic                 mp_issue_ready_i,
@@ -126,7 +129,8 @@ module dz_pipe_replay #(
   logic [Entries-1:0][WordBytes-1:0] fwd_mask_q;
   logic [Entries-1:0][WordBits-1:0] fwd_data_q;
   logic [Entries-1:0] zero_q;
-  logic [Entries-1:0] urgent_q;  // its last pass in the load pipe lost its bank
+  logic [Entries-1:0] lost_q;  // its last pass lost its bank or tag port
+  logic [Entries-1:0] urgent_q;  // and so did the pass before
   logic [Entries-1:0][Entries-1:0] older_q;  // loads of the same core word that came first
   logic [Entries-1:0] older_wait;
   logic [Entries-1:0] alloc_older;
@@ -255,10 +259,12 @@ module dz_pipe_replay #(
   end
 
   // URGENT LOADS
-  // While an entry is urgent the main pipe admits no source that reads or writes the data array.
-  // An urgent entry is offered only once that hold has been up for a cycle, because stage 0 of the
-  // main pipe in the two cycles before the load's stage 1 decides who owns its bank and its tag
-  // port. Urgent entries then go ahead of every other load, in turn among themselves.
+  // While an entry is urgent the main pipe admits none of the cache's own work that reads the
+  // data array. An urgent entry is offered only once that hold has been up for two cycles,
+  // because stage 0 of the main pipe in the two cycles before the load's stage 1 decides who owns
+  // its bank and its tag port. Urgent entries then go ahead of every other load, in turn among
+  // themselves. The hold stays up while the load is in the pipe, so a store drain or other work
+  // cannot fill its bank queue to the fill mark in between two passes.
   logic [Entries-1:0] urgent_ready_vec;
   logic [Entries-1:0] normal_ready_vec;
   logic               lp_hold_q;
@@ -281,7 +287,7 @@ module dz_pipe_replay #(
       armed_q   <= 1'b0;
     end else begin
       lp_hold_q <= (urgent_q != '0);
-      armed_q   <= lp_hold_q && (urgent_ready_vec != '0);
+      armed_q   <= lp_hold_q && (urgent_q != '0);
     end
   end
 
@@ -347,6 +353,7 @@ module dz_pipe_replay #(
   assign lp_issue_fwd_mask_o = fwd_mask_q[lp_issue_idx_o];
   assign lp_issue_fwd_data_o = fwd_data_q[lp_issue_idx_o];
   assign lp_issue_zero_o = zero_q[lp_issue_idx_o];
+  assign lp_issue_urgent_o = urgent_offer;
 
   // A load held for a CBO_ZERO is younger than every buffered store, which drains ahead of that
   // CBO. Stores therefore pass it, or the CBO would wait for the load that waits for the CBO.
@@ -419,6 +426,7 @@ module dz_pipe_replay #(
       fwd_mask_q <= '0;
       fwd_data_q <= '0;
       zero_q     <= '0;
+      lost_q     <= '0;
       urgent_q   <= '0;
       older_q    <= '0;
     end else begin
@@ -467,7 +475,8 @@ module dz_pipe_replay #(
           wait_idx_q[entry] <= lp_upd_wait_idx_i;
           wait_gen_q[entry] <= lp_upd_wait_gen_i;
           main_q[entry]     <= lp_upd_main_i;
-          urgent_q[entry]   <= lp_upd_lost_i && !lp_upd_done_i;
+          lost_q[entry]     <= lp_upd_lost_i;
+          urgent_q[entry]   <= lp_upd_lost_i && lost_q[entry];
         end
         if (mp_upd_valid_i && (32'(mp_upd_idx_i) == entry)) begin
           token_q[entry]    <= 1'b0;
@@ -476,6 +485,7 @@ module dz_pipe_replay #(
           wait_idx_q[entry] <= mp_upd_wait_idx_i;
           wait_gen_q[entry] <= mp_upd_wait_gen_i;
           main_q[entry]     <= mp_upd_main_i;
+          lost_q[entry]     <= 1'b0;
           urgent_q[entry]   <= 1'b0;
         end
 
@@ -503,6 +513,7 @@ module dz_pipe_replay #(
           fwd_mask_q[entry] <= alloc_fwd_mask_i;
           fwd_data_q[entry] <= alloc_fwd_data_i;
           zero_q[entry]     <= alloc_zero_i && zero_pending_i;
+          lost_q[entry]     <= alloc_lost_i;
           urgent_q[entry]   <= 1'b0;
           older_q[entry]    <= alloc_older;
         end
@@ -640,16 +651,23 @@ module dz_pipe_replay #(
                    (urgent_q & ~(valid_q & ~main_q)) == '0)
   else $error("dz_pipe_replay: urgent entry that is free or bound for the main pipe");
 
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (urgent_q & ~lost_q) == '0)
+  else $error("dz_pipe_replay: urgent entry whose last pass kept its bank");
+
   for (genvar entry = 0; entry < Entries; entry++) begin : gen_urgent_cond
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     urgent_q[entry] |-> (cond_q[entry] == CondReady) || (cond_q[entry] == CondBusy))
-    else $error("dz_pipe_replay: urgent entry %0d sleeps on an event", entry);
+                     lost_q[entry] |-> (cond_q[entry] == CondReady) || (cond_q[entry] == CondBusy))
+    else $error("dz_pipe_replay: entry %0d sleeps on an event after a lost pass", entry);
   end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    lp_upd_valid_i && lp_upd_lost_i |-> !lp_upd_done_i && !lp_upd_main_i &&
                    (lp_upd_cond_i == CondReady))
   else $error("dz_pipe_replay: a pass that lost its bank was not sent back ready");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   alloc_valid_i && alloc_lost_i |-> !alloc_main_i && (alloc_cond_i == CondReady))
+  else $error("dz_pipe_replay: a new load that lost its bank was not queued ready");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    lp_issue_valid_o && urgent_q[lp_issue_idx_o] |-> armed_q)
@@ -663,28 +681,40 @@ module dz_pipe_replay #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) armed_q |-> lp_hold_q && $past(lp_hold_q))
   else $error("dz_pipe_replay: urgent entry offered without two held cycles before it");
 
-  // Urgency bound, without bubbles, for the five repairs the repair queue and its reserved place
-  // can hold
-  localparam int unsigned Repairs = 5;
-  localparam int unsigned LostLimit = Cfg.bank_queue_entries + 4 + 3 + Cfg.mshrs + 3 + 2 * Repairs;
-  localparam int unsigned UrgentLimit = Entries + 4 + LostLimit * (Entries + 3);
+  // Urgency bound. The count leaves out the cycles in which the entry is ready and armed and
+  // stage 0 takes another urgent load or a bubble, and the three cycles of each pass that lost
+  // only to work the load hold lets through (a snoop with data, an AMO write half, a repair that
+  // has waited 8 cycles or a bank queue at its fill mark). What is left is the two cycles before
+  // the entry is armed and the pass that keeps its bank, so a pass lost to held work, or an
+  // armed entry left waiting, shows at once.
+  localparam int unsigned PassCycles = 3;
+  localparam int unsigned UrgentLimit = 2 + PassCycles;
 
   for (genvar entry = 0; entry < Entries; entry++) begin : gen_urgent_bound
     logic [15:0] urgent_cycles_q;
+    logic        passed_over;
+    logic        excused;
+
+    assign passed_over = lp_ready_vec[entry] && urgent_offer &&
+                         !(lp_issue_ready_i && lp_pick[entry]);
+    assign excused = lp_upd_valid_i && (32'(lp_upd_idx_i) == entry) && lp_upd_exempt_i;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         urgent_cycles_q <= '0;
       end else if (!urgent_q[entry]) begin
         urgent_cycles_q <= '0;
-      end else if (!(urgent_offer && !lp_issue_ready_i) && (urgent_cycles_q != '1)) begin
+      end else if (excused) begin
+        urgent_cycles_q <= urgent_cycles_q + 1'b1 - 16'(PassCycles);
+      end else if (!passed_over && (urgent_cycles_q != '1)) begin
         urgent_cycles_q <= urgent_cycles_q + 1'b1;
       end
     end
 
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      urgent_q[entry] |-> 32'(urgent_cycles_q) < UrgentLimit)
-    else $error("dz_pipe_replay: entry %0d urgent for %0d cycles", entry, UrgentLimit);
+    else $error("dz_pipe_replay: entry %0d urgent for %0d cycles beyond its exempt losses",
+                entry, urgent_cycles_q);
   end
 `endif
 

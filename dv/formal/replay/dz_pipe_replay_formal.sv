@@ -11,6 +11,7 @@ module dz_pipe_replay_formal #(
     input logic [2:0] alloc_cond_i,
     input logic       alloc_wait_idx_i,
     input logic       alloc_main_i,
+    input logic       alloc_lost_i,        // the new load's first pass lost its bank
     input logic       mark_i,              // this allocation is the tracked request
     input logic       mark_younger_i,      // a later load of the tracked request's word
     input logic       lp_issue_ready_i,
@@ -22,6 +23,7 @@ module dz_pipe_replay_formal #(
     input logic       upd_wait_idx_i,
     input logic       upd_main_i,
     input logic       upd_lost_i,          // the load pipe's pass lost its bank
+    input logic       upd_exempt_i,        // only to work the load hold lets through
     input logic       mshr_free_valid_i,
     input logic       mshr_free_idx_i,
     input logic       mshr_free_err_i,
@@ -64,6 +66,7 @@ module dz_pipe_replay_formal #(
   logic [          3:0]      mp_issue_tag;
   logic [CountBits-1:0]      free_count;
   logic                      lp_hold;
+  logic                      lp_issue_urgent;
 
   logic                      lp_upd_valid;
   logic                      mp_upd_valid;
@@ -89,6 +92,7 @@ module dz_pipe_replay_formal #(
       .alloc_fwd_mask_i   ('0),
       .alloc_fwd_data_i   ('0),
       .alloc_zero_i       (1'b0),
+      .alloc_lost_i       (alloc_lost_i),
       .zero_pending_i     (1'b0),
       .lp_upd_valid_i     (lp_upd_valid),
       .lp_upd_idx_i       (lp_upd_idx),
@@ -98,6 +102,7 @@ module dz_pipe_replay_formal #(
       .lp_upd_wait_gen_i  (1'b0),
       .lp_upd_main_i      (upd_main_i),
       .lp_upd_lost_i      (upd_lost_i),
+      .lp_upd_exempt_i    (upd_exempt_i),
       .mp_upd_valid_i     (mp_upd_valid),
       .mp_upd_idx_i       (mp_upd_idx),
       .mp_upd_done_i      (upd_done_i),
@@ -114,6 +119,7 @@ module dz_pipe_replay_formal #(
       .lp_issue_err_o     (),
       .lp_issue_fwd_mask_o(),
       .lp_issue_fwd_data_o(),
+      .lp_issue_urgent_o  (lp_issue_urgent),
       .mp_issue_valid_o   (mp_issue_valid),
       .mp_issue_ready_i   (mp_issue_ready_i),
       .mp_issue_idx_o     (mp_issue_idx),
@@ -205,9 +211,15 @@ module dz_pipe_replay_formal #(
     if (upd_lost_i) begin
       assume (!upd_done_i && !upd_main_i && upd_cond_i == DZ_RQ_READY);
     end
+    if (upd_exempt_i) begin
+      assume (upd_lost_i);
+    end
     if (alloc_valid_i) begin
       assume (free_count != '0);
       assume (alloc_cond_i <= DZ_RQ_WAY);
+    end
+    if (alloc_lost_i) begin
+      assume (!alloc_main_i && alloc_cond_i == DZ_RQ_READY);
     end
     if (lp_issue_ready_i) begin
       assume (lp_issue_valid);
@@ -614,14 +626,24 @@ module dz_pipe_replay_formal #(
   // URGENT LOADS
   // An urgent entry is offered only while armed, armed means the main pipe was held in this cycle
   // and the one before, and an armed urgent entry goes ahead of every other load. The hold stays
-  // up while an entry is urgent, whether it waits or is in the load pipe.
-  logic lp_hold_past_q;
+  // up while an entry is urgent, whether it waits or is in the load pipe. An entry turns urgent
+  // only at a load-pipe result that reports a lost pass when its previous pass lost too.
+  logic               lp_hold_past_q;
+  logic [Entries-1:0] urgent_past_q;
+  logic [Entries-1:0] second_loss_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lp_hold_past_q <= 1'b0;
+      urgent_past_q  <= '0;
+      second_loss_q  <= '0;
     end else begin
       lp_hold_past_q <= lp_hold;
+      urgent_past_q  <= u_dut.urgent_q;
+      for (int entry = 0; entry < Entries; entry++) begin
+        second_loss_q[entry] <= lp_upd_valid && lp_upd_idx == idx_t'(entry) && upd_lost_i &&
+                                u_dut.lost_q[entry];
+      end
     end
   end
 
@@ -636,6 +658,7 @@ module dz_pipe_replay_formal #(
       if (u_dut.armed_q) begin
         armed_held : assert (lp_hold && lp_hold_past_q);
       end
+      urgent_marked : assert (lp_issue_urgent == (lp_issue_valid && u_dut.urgent_q[lp_issue_idx]));
     end
   end
 
@@ -647,7 +670,17 @@ module dz_pipe_replay_formal #(
         if (in_lp_q[entry] || in_mp_q[entry]) begin
           issued_in_order : assert (!u_dut.older_wait[entry]);
         end
+        if (u_dut.urgent_q[entry] && !urgent_past_q[entry]) begin
+          urgent_second_loss : assert (second_loss_q[entry]);
+        end
+        if (u_dut.lost_q[entry]) begin
+          lost_cond :
+          assert (u_dut.valid_q[entry] && !u_dut.main_q[entry] &&
+                  (u_dut.cond_q[entry] == DZ_RQ_READY && !in_mp_q[entry]
+                   || u_dut.cond_q[entry] == DZ_RQ_BUSY && in_lp_q[entry]));
+        end
         if (u_dut.urgent_q[entry]) begin
+          urgent_lost : assert (u_dut.lost_q[entry]);
           urgent_live : assert (u_dut.valid_q[entry] && !u_dut.main_q[entry]);
           urgent_cond :
           assert (u_dut.cond_q[entry] == DZ_RQ_READY && !in_mp_q[entry]

@@ -20,6 +20,7 @@ module dz_pipe_replay_sva #(
     input logic [  IdxBits-1:0]              lp_upd_idx_i,
     input logic                              lp_upd_done_i,
     input logic [          2:0]              lp_upd_cond_i,
+    input logic                              lp_upd_lost_i,
     input logic [ WaitBits-1:0]              lp_upd_wait_idx_i,
     input logic                              lp_upd_wait_gen_i,
     input logic                              mp_upd_valid_i,
@@ -31,6 +32,7 @@ module dz_pipe_replay_sva #(
     input logic                              lp_issue_valid_o,
     input logic                              lp_issue_ready_i,
     input logic [  IdxBits-1:0]              lp_issue_idx_o,
+    input logic                              lp_issue_urgent_o,
     input logic                              mp_issue_valid_o,
     input logic                              mp_issue_ready_i,
     input logic [  IdxBits-1:0]              mp_issue_idx_o,
@@ -46,6 +48,7 @@ module dz_pipe_replay_sva #(
     input logic [  Entries-1:0][TagBits-1:0] tag_q,
     input logic [  Entries-1:0]              free_onehot,
     input logic [  Entries-1:0]              lp_ready_vec,
+    input logic [  Entries-1:0]              lost_q,
     input logic [  Entries-1:0]              urgent_q,
     input logic                              armed_q,
     input logic                              lp_hold_o
@@ -184,6 +187,14 @@ module dz_pipe_replay_sva #(
   assert property (urgent_q != '0 |=> lp_hold_o)
   else $error("dz_pipe_replay_sva: urgent entry without the main-pipe hold");
 
+  replay_urgent_marked :
+  assert property (lp_issue_urgent_o == (lp_issue_valid_o && urgent_q[lp_issue_idx_o]))
+  else $error("dz_pipe_replay_sva: offer of entry %0d marked wrongly as urgent", lp_issue_idx_o);
+
+  replay_urgent_lost :
+  assert property ((urgent_q & ~lost_q) == '0)
+  else $error("dz_pipe_replay_sva: urgent entry whose last pass kept its bank");
+
   for (genvar entry = 0; entry < Entries; entry++) begin : gen_entry
     logic final_result;
     logic registers;
@@ -216,6 +227,12 @@ module dz_pipe_replay_sva #(
     assert property (valid_q[entry] && !final_result |=> valid_q[entry] && $stable(tag_q[entry]))
     else $error("dz_pipe_replay_sva: waiting request in entry %0d lost or overwritten", entry);
 
+    replay_urgent_second_loss :
+    assert property (!urgent_q[entry] ##1 urgent_q[entry] |->
+                     $past(lp_upd_valid_i && int'(lp_upd_idx_i) == entry && lp_upd_lost_i &&
+                           lost_q[entry]))
+    else $error("dz_pipe_replay_sva: entry %0d urgent without two lost passes in a row", entry);
+
     replay_wake_not_lost :
     assert property (registers && event_seen(
         reg_cond, reg_wait_key
@@ -238,6 +255,7 @@ bind dz_pipe_replay dz_pipe_replay_sva #(
     .lp_upd_idx_i      (lp_upd_idx_i),
     .lp_upd_done_i     (lp_upd_done_i),
     .lp_upd_cond_i     (lp_upd_cond_i),
+    .lp_upd_lost_i     (lp_upd_lost_i),
     .lp_upd_wait_idx_i (lp_upd_wait_idx_i),
     .lp_upd_wait_gen_i (lp_upd_wait_gen_i),
     .mp_upd_valid_i    (mp_upd_valid_i),
@@ -249,6 +267,7 @@ bind dz_pipe_replay dz_pipe_replay_sva #(
     .lp_issue_valid_o  (lp_issue_valid_o),
     .lp_issue_ready_i  (lp_issue_ready_i),
     .lp_issue_idx_o    (lp_issue_idx_o),
+    .lp_issue_urgent_o (lp_issue_urgent_o),
     .mp_issue_valid_o  (mp_issue_valid_o),
     .mp_issue_ready_i  (mp_issue_ready_i),
     .mp_issue_idx_o    (mp_issue_idx_o),
@@ -264,6 +283,7 @@ bind dz_pipe_replay dz_pipe_replay_sva #(
     .tag_q             (tag_q),
     .free_onehot       (free_onehot),
     .lp_ready_vec      (lp_ready_vec),
+    .lost_q            (lost_q),
     .urgent_q          (urgent_q),
     .armed_q           (armed_q),
     .lp_hold_o         (lp_hold_o)

@@ -25,6 +25,7 @@ module tb_pipe_replay;
   logic [2:0]           alloc_cond;
   logic [WaitBits-1:0]  alloc_wait;
   logic                 alloc_main;
+  logic                 alloc_lost;
   logic                 lp_upd_valid;
   logic [IdxBits-1:0]   lp_upd_idx;
   logic                 lp_upd_done;
@@ -32,6 +33,7 @@ module tb_pipe_replay;
   logic [WaitBits-1:0]  lp_upd_wait;
   logic                 lp_upd_lost;
   logic                 lp_hold;
+  logic                 lp_urgent;
   logic                 mp_upd_valid;
   logic [IdxBits-1:0]   mp_upd_idx;
   logic [2:0]           mp_upd_cond;
@@ -72,6 +74,7 @@ module tb_pipe_replay;
       .alloc_fwd_mask_i  ('0),
       .alloc_fwd_data_i  ('0),
       .alloc_zero_i      (1'b0),
+      .alloc_lost_i      (alloc_lost),
       .zero_pending_i    (1'b0),
       .lp_upd_valid_i    (lp_upd_valid),
       .lp_upd_idx_i      (lp_upd_idx),
@@ -81,6 +84,7 @@ module tb_pipe_replay;
       .lp_upd_wait_gen_i (1'b0),
       .lp_upd_main_i     (1'b0),
       .lp_upd_lost_i     (lp_upd_lost),
+      .lp_upd_exempt_i   (lp_upd_lost),
       .mp_upd_valid_i    (mp_upd_valid),
       .mp_upd_idx_i      (mp_upd_idx),
       .mp_upd_done_i     (1'b0),
@@ -97,6 +101,7 @@ module tb_pipe_replay;
       .lp_issue_err_o    (),
       .lp_issue_fwd_mask_o(),
       .lp_issue_fwd_data_o(),
+      .lp_issue_urgent_o (lp_urgent),
       .mp_issue_valid_o  (mp_valid),
       .mp_issue_ready_i  (mp_ready),
       .mp_issue_idx_o    (mp_idx),
@@ -132,6 +137,7 @@ module tb_pipe_replay;
 
   task automatic idle_inputs();
     alloc_valid  = 1'b0;
+    alloc_lost   = 1'b0;
     mp_upd_valid = 1'b0;
     mp_ready     = 1'b0;
     free_valid   = 1'b0;
@@ -402,13 +408,14 @@ module tb_pipe_replay;
       fail("queue not empty after the same-word case");
     end
 
-    // A load that loses its bank on a replayed pass becomes urgent. The main-pipe hold rises two
-    // cycles after that result, the load is offered one cycle later still, ahead of a waiting
-    // load whose offer the load pipe keeps refusing, and the hold falls two cycles after the
-    // result of a granted pass.
+    // A load whose first pass (its allocation) and first replayed pass both lose their bank
+    // becomes urgent. The main-pipe hold rises two cycles after that result, the load is offered
+    // one cycle later still, ahead of a waiting load whose offer the load pipe keeps refusing, and
+    // the hold falls two cycles after the result of a granted pass.
     lp_log.delete();
     lp_lose[13] = 2;
     alloc_at(13, DZ_RQ_READY, 0, 1'b0, PaBits'(13) << 6);
+    alloc_lost = 1'b1;
     step();
     wait_lost(13, 6);
     if (lp_hold) begin
@@ -423,32 +430,27 @@ module tb_pipe_replay;
     if (!lp_hold) begin
       fail("main-pipe hold not raised two cycles after the lost pass");
     end
-    if (!lp_valid || (lp_tag != TagBits'(14))) begin
+    if (!lp_valid || (lp_tag != TagBits'(14)) || lp_urgent) begin
       fail("waiting load not offered while the urgent load is not yet armed");
     end
     step();
-    if (!lp_valid || (lp_tag != TagBits'(13))) begin
+    if (!lp_valid || (lp_tag != TagBits'(13)) || !lp_urgent) begin
       fail("armed urgent load not offered ahead of the waiting load");
     end
     step();
-    if (!lp_valid || (lp_tag != TagBits'(13))) begin
+    if (!lp_valid || (lp_tag != TagBits'(13)) || !lp_urgent) begin
       fail("urgent load not offered again after a bubble");
     end
     lp_refuse = 1'b0;
 
-    // Its second urgent pass loses too: it keeps the hold and is offered again once armed
+    // Its second urgent pass loses too. The hold stays up, so it is offered again, as urgent, as
+    // soon as it is ready.
     wait_lost(13, 4);
-    lp_refuse = 1'b1;
     if (!lp_hold) begin
       fail("main-pipe hold dropped after a lost urgent pass");
     end
-    if (lp_valid && (lp_tag == TagBits'(13))) begin
-      fail("urgent load offered again before it was armed");
-    end
-    step();
-    lp_refuse = 1'b0;
-    if (!lp_hold || !lp_valid || (lp_tag != TagBits'(13))) begin
-      fail("urgent load not offered with the hold two cycles after its lost pass");
+    if (!lp_valid || (lp_tag != TagBits'(13)) || !lp_urgent) begin
+      fail("urgent load not offered in the cycle after its lost pass");
     end
 
     // The third pass is granted and the hold ends two cycles after its result
@@ -467,6 +469,49 @@ module tb_pipe_replay;
     end
     if (!empty) begin
       fail("queue not empty after the urgent case");
+    end
+
+    // A load whose allocation kept its bank is not urgent after one lost pass, only after the
+    // second in a row. A granted pass in between starts the count again.
+    lp_log.delete();
+    lp_lose[15] = 1;
+    alloc_at(15, DZ_RQ_READY, 0, 1'b0, PaBits'(15) << 6);
+    step();
+    wait_lost(15, 6);
+    for (int cycle = 0; cycle < 4; cycle++) begin
+      if (lp_hold || lp_urgent) begin
+        fail("load made urgent by its first lost pass");
+      end
+      step();
+    end
+    repeat (4) step();
+    if (!empty) begin
+      fail("queue not empty after the single lost pass");
+    end
+    lp_lose[9] = 2;
+    alloc_at(9, DZ_RQ_READY, 0, 1'b0, PaBits'(9) << 6);
+    step();
+    wait_lost(9, 6);
+    if (lp_hold || lp_urgent) begin
+      fail("load made urgent by its first lost replayed pass");
+    end
+    wait_lost(9, 6);
+    step();
+    if (!lp_hold) begin
+      fail("main-pipe hold not raised after the second lost pass in a row");
+    end
+    step();
+    if (!lp_valid || (lp_tag != TagBits'(9)) || !lp_urgent) begin
+      fail("load not offered as urgent after its second lost pass in a row");
+    end
+    wait_done(9, 6);
+    repeat (6) step();
+    if ((lp_log.size() != 5) || (lp_log[0] != 15) || (lp_log[1] != 15) || (lp_log[2] != 9) ||
+        (lp_log[3] != 9) || (lp_log[4] != 9)) begin
+      fail($sformatf("lost-pass case issued %p, expected tags 15, 15, 9, 9, 9", lp_log));
+    end
+    if (!empty) begin
+      fail("queue not empty after the lost-pass case");
     end
 
     if (errors == 0) begin

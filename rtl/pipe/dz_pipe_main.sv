@@ -151,6 +151,7 @@ module dz_pipe_main #(
     // Load tag copy, lent to a scrub in its stage 1
     output logic alt_rd_en_o,
     output logic [SetBits-1:0] alt_rd_set_o,
+    output logic alt_rd_exempt_o,  // by a repair that passes the load hold
     input logic [Ways-1:0][TagBits-1:0] alt_rd_tag_i,
     input dz_pkg::dz_state_e [Ways-1:0] alt_rd_state_i,
     input logic [Ways-1:0] alt_rd_ce_i,
@@ -173,6 +174,7 @@ module dz_pipe_main #(
     output logic [SetBits-1:0] data_rd_set_o,
     output logic [Ways-1:0] data_rd_way_mask_o,
     output logic [Banks-1:0] data_rd_bank_mask_o,
+    output logic data_rd_exempt_o,  // by an operation that passes the load hold
     output logic [WayBits-1:0] data_rd_sel_way_o,  // stage 3, the way decoded
     input logic [Banks-1:0][WordBits-1:0] data_rd_data_i,
     input logic [Banks-1:0][EccWords-1:0] data_rd_poison_i,
@@ -186,7 +188,7 @@ module dz_pipe_main #(
     output logic [Banks-1:0][EccWords-1:0] data_wr_poison_o,
     input logic data_wr_space_i,
     input logic fill_hold_i,  // a fill write waits too long for the bank write queues
-    input logic lp_hold_i,  // a load that lost its bank twice is about to read it
+    input logic lp_hold_i,  // hold the cache's own data-array work for an urgent load
     // MSHR file
     output logic [LineAddr-1:0] mshr_lk_line_o,
     input logic mshr_lk_hit_i,
@@ -294,6 +296,7 @@ module dz_pipe_main #(
     logic                 invalidate;  // flush or inval
     dz_st_op_e            cbo;
     logic [2:0]           source;      // error log source of a repair
+    logic                 lp_exempt;   // admitted under the load hold
   } op_t;
 
   // DECISION RECORD
@@ -696,5 +699,9 @@ module dz_pipe_main #(
   );
 
   assign ev_gen_o = ev_gen;
+
+  // Which work the load hold lets through, for the urgency bound of the replay queue
+  assign alt_rd_exempt_o  = s1_op.lp_exempt;
+  assign data_rd_exempt_o = s2_op.lp_exempt;
 
 endmodule

@@ -85,7 +85,7 @@ module dz_pipe_main_arb #(
     // Resources checked at issue
     input logic data_wr_space_i,
     input logic fill_hold_i,  // a fill write has waited too long for the bank write queues
-    input logic lp_hold_i,  // a load that lost its bank twice is about to read it
+    input logic lp_hold_i,  // hold the cache's own data-array work for an urgent load
     input dz_mshr_pkg::dz_mshr_op_e [Mshrs-1:0] mshr_ent_op_i,
     // Stage registers
     output logic s1_valid_o,
@@ -191,8 +191,7 @@ module dz_pipe_main_arb #(
   // A fill write, a MakeUnique install or a posted repair that has waited HoldLimit cycles holds
   // every source that reads or writes the data array, so the bank write queues drain within a
   // few cycles. A repair that has waited that long also goes ahead of installs once. Installs
-  // that write no data and PLRU touches go on during the hold, so installs keep their pace. The
-  // replay queue raises the same hold while a load that lost its bank twice in a row waits.
+  // that write no data and PLRU touches go on during the hold, so installs keep their pace.
   localparam int unsigned HoldLimit = 8;
   localparam int unsigned WaitBits = 5;
 
@@ -204,7 +203,7 @@ module dz_pipe_main_arb #(
 
   assign inst_data     = mshr_ent_op_i[inst_idx_i] == DZ_MSHR_MAKE_UNIQUE;
   assign repair_urgent = 32'(repair_wait_q) >= HoldLimit;
-  assign hold          = fill_hold_i || lp_hold_i || repair_urgent || (32'(inst_wait_q) >= HoldLimit);
+  assign hold          = fill_hold_i || repair_urgent || (32'(inst_wait_q) >= HoldLimit);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -236,19 +235,31 @@ module dz_pipe_main_arb #(
   logic repair_ok;
   logic scrub_ok;
 
+  // LOAD HOLD
+  // While the replay queue holds an urgent load, the cache's own work that may read the data
+  // array or borrow the load tag port waits: replays to this pipe, AMO read halves, store drains,
+  // maintenance, prefetches, repairs that have waited less than HoldLimit cycles and the timed
+  // scrub. Snoops, AMO write halves (which end the lock snoops wait for), installs, WriteClean
+  // completions, touches and repairs that have waited HoldLimit cycles go on, so no snoop
+  // latency grows and the urgent load can still lose a pass to them.
+  logic own_ok;
+
+  assign own_ok = !hold && !lp_hold_i;
+
   // Only a MakeUnique install writes data (the zero line)
   assign inst_ok = inst_valid_i && !set_busy(
       inst_line_i[SetBits-1:0]
   ) && (!inst_data || (data_wr_space_i && !fill_hold_i));
   assign clean_ok = clean_any && !set_busy(clean_line_q[clean_pick_idx][SetBits-1:0]) && !hold;
   assign snp_ok = snp_valid_i && !set_busy(snp_line_i[SetBits-1:0]) && !hold;
-  assign rq_ok = rq_valid_i && !set_busy(rq_line_i[SetBits-1:0]) && !hold;
-  assign at_ok = at_valid_i && !set_busy(at_line_i[SetBits-1:0]) && data_wr_space_i && !hold;
+  assign rq_ok = rq_valid_i && !set_busy(rq_line_i[SetBits-1:0]) && own_ok;
+  assign at_ok = at_valid_i && !set_busy(at_line_i[SetBits-1:0]) && data_wr_space_i && !hold &&
+                 (at_write_i || !lp_hold_i);
   assign drain_ok = drain_valid_i && !set_busy(
       drain_line_i[SetBits-1:0]
-  ) && data_wr_space_i && !hold;
-  assign mt_ok = mt_valid_i && !set_busy(mt_line_i[SetBits-1:0]) && data_wr_space_i && !hold;
-  assign pf_ok = pf_valid_i && !set_busy(pf_line_i[SetBits-1:0]) && !hold;
+  ) && data_wr_space_i && own_ok;
+  assign mt_ok = mt_valid_i && !set_busy(mt_line_i[SetBits-1:0]) && data_wr_space_i && own_ok;
+  assign pf_ok = pf_valid_i && !set_busy(pf_line_i[SetBits-1:0]) && own_ok;
   assign touch_ok = touch_q_valid && !set_busy(touch_q_set);
 
   // Repairs come right after installs, so an operation that met an error and retries finds the
@@ -277,11 +288,12 @@ module dz_pipe_main_arb #(
     s0_op.wmask   = at_mask_i;
     s0_op.at_kind = at_kind_i;
     if (repair_ok && repair_urgent) begin
-      scrub_ready_o = 1'b1;
-      s0_op.op      = DZ_MP_SCRUB;
-      s0_op.line    = LineAddr'(scrub_set_i);
-      s0_op.way     = scrub_way_i;
-      s0_op.source  = scrub_source_i;
+      scrub_ready_o   = 1'b1;
+      s0_op.op        = DZ_MP_SCRUB;
+      s0_op.line      = LineAddr'(scrub_set_i);
+      s0_op.way       = scrub_way_i;
+      s0_op.source    = scrub_source_i;
+      s0_op.lp_exempt = 1'b1;
     end else if (inst_ok) begin
       inst_ready_o     = 1'b1;
       s0_op.op         = DZ_MP_INSTALL;
@@ -290,22 +302,25 @@ module dz_pipe_main_arb #(
       s0_op.idx        = IdxBits'(inst_idx_i);
       s0_op.inst_state = inst_state_i;
       s0_op.inst_err   = inst_err_i;
-    end else if (repair_ok && !hold) begin
+      s0_op.lp_exempt  = 1'b1;
+    end else if (repair_ok && own_ok) begin
       scrub_ready_o = 1'b1;
       s0_op.op      = DZ_MP_SCRUB;
       s0_op.line    = LineAddr'(scrub_set_i);
       s0_op.way     = scrub_way_i;
       s0_op.source  = scrub_source_i;
     end else if (clean_ok) begin
-      clean_ready = 1'b1;
-      s0_op.op    = DZ_MP_CLEAN;
-      s0_op.line  = clean_line_q[clean_pick_idx];
+      clean_ready     = 1'b1;
+      s0_op.op        = DZ_MP_CLEAN;
+      s0_op.line      = clean_line_q[clean_pick_idx];
+      s0_op.lp_exempt = 1'b1;
     end else if (snp_ok) begin
-      snp_ready_o = 1'b1;
-      s0_op.op    = DZ_MP_SNOOP;
-      s0_op.line  = snp_line_i;
-      s0_op.idx   = IdxBits'(snp_slot_i);
-      s0_op.snoop = snp_type_i;
+      snp_ready_o     = 1'b1;
+      s0_op.op        = DZ_MP_SNOOP;
+      s0_op.line      = snp_line_i;
+      s0_op.idx       = IdxBits'(snp_slot_i);
+      s0_op.snoop     = snp_type_i;
+      s0_op.lp_exempt = 1'b1;
     end else if (rq_ok && !(at_ok && at_write_i)) begin
       // The write half of an atomic ends the lock that snoops of its line wait for, so it goes
       // ahead of replays
@@ -314,10 +329,11 @@ module dz_pipe_main_arb #(
       s0_op.line = rq_line_i;
       s0_op.idx  = IdxBits'(rq_idx_i);
     end else if (at_ok) begin
-      at_ready_o     = 1'b1;
-      s0_op.op       = at_write_i ? DZ_MP_AMO_WR : DZ_MP_AMO_RD;
-      s0_op.line     = at_line_i;
-      s0_op.at_write = at_write_i;
+      at_ready_o      = 1'b1;
+      s0_op.op        = at_write_i ? DZ_MP_AMO_WR : DZ_MP_AMO_RD;
+      s0_op.line      = at_line_i;
+      s0_op.at_write  = at_write_i;
+      s0_op.lp_exempt = at_write_i;
     end else if (drain_ok) begin
       drain_ready_o = 1'b1;
       s0_op.op      = DZ_MP_DRAIN;
@@ -335,11 +351,12 @@ module dz_pipe_main_arb #(
       s0_op.op   = DZ_MP_PREFETCH;
       s0_op.line = pf_line_i;
     end else if (touch_ok) begin
-      touch_q_pop = 1'b1;
-      s0_op.op    = DZ_MP_TOUCH;
-      s0_op.line  = LineAddr'(touch_q_set);
-      s0_op.way   = touch_q_way;
-    end else if (scrub_ok && !hold) begin
+      touch_q_pop     = 1'b1;
+      s0_op.op        = DZ_MP_TOUCH;
+      s0_op.line      = LineAddr'(touch_q_set);
+      s0_op.way       = touch_q_way;
+      s0_op.lp_exempt = 1'b1;
+    end else if (scrub_ok && own_ok) begin
       scrub_ready_o = 1'b1;
       s0_op.op      = DZ_MP_SCRUB;
       s0_op.line    = LineAddr'(scrub_set_i);
@@ -404,12 +421,18 @@ module dz_pipe_main_arb #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) pf_ready_o |-> pf_valid_i)
   else $error("dz_pipe_main_arb: prefetch taken that was not offered");
 
-  // Under the load hold only fill installs, touches and repairs that have waited HoldLimit cycles
-  // enter, and of these only the repairs read the data array or borrow the load tag port
+  // Under the load hold only installs, WriteClean completions, snoops, AMO write halves, touches
+  // and repairs that have waited HoldLimit cycles enter
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   lp_hold_i && s0_valid |-> (s0_op.op == DZ_MP_INSTALL) ||
-                   (s0_op.op == DZ_MP_TOUCH) || (scrub_ready_o && repair_urgent))
+                   lp_hold_i && s0_valid |-> s0_op.lp_exempt)
   else $error("dz_pipe_main_arb: operation %0d entered stage 0 under the load hold", s0_op.op);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   s0_valid && s0_op.lp_exempt |-> (s0_op.op == DZ_MP_INSTALL) ||
+                   (s0_op.op == DZ_MP_CLEAN) || (s0_op.op == DZ_MP_SNOOP) ||
+                   (s0_op.op == DZ_MP_AMO_WR) || (s0_op.op == DZ_MP_TOUCH) ||
+                   (scrub_ready_o && repair_urgent))
+  else $error("dz_pipe_main_arb: operation %0d marked as passing the load hold", s0_op.op);
 
   // A held source waits for the data-array claims of stages 1 and 2 to end and for the bank write
   // queues to drain below their fill limit, at most 4 entries each, and then for its set. A

@@ -308,6 +308,7 @@ module dz_l1_cache #(
   logic      [SetBits-1:0]              lp_tag_rd_set;
   logic                                 alt_rd_en;
   logic      [SetBits-1:0]              alt_rd_set;
+  logic                                 alt_rd_exempt;
   logic                                 mt_rd_en;
   logic      [SetBits-1:0]              mt_rd_set;
   logic      [   Ways-1:0][TagBits-1:0] mt_rd_tag;
@@ -418,6 +419,8 @@ module dz_l1_cache #(
   logic [ SetBits-1:0]               ld_rd_set;
   logic [BankBits-1:0]               ld_rd_bank;
   logic                              ld_rd_gnt;
+  logic                              ld_rd_protect;
+  logic                              ld_rd_exempt;
   logic [    Ways-1:0][WordBits-1:0] ld_rd_data;
   logic [    Ways-1:0]               ld_rd_ce;
   logic [    Ways-1:0][EccWords-1:0] ld_rd_poison;
@@ -425,6 +428,7 @@ module dz_l1_cache #(
   logic [ SetBits-1:0]               mp_rd_set;
   logic [    Ways-1:0]               mp_rd_ways;
   logic [   Banks-1:0]               mp_rd_banks;
+  logic                              mp_rd_exempt;
   logic [ WayBits-1:0]               mp_rd_sel_way;
   logic                              fill_hold;
   logic [   Banks-1:0][WordBits-1:0] mp_rd_data;
@@ -453,6 +457,7 @@ module dz_l1_cache #(
       .lp_rd_en_i       (ld_rd_en),
       .lp_rd_set_i      (ld_rd_set),
       .lp_rd_bank_i     (ld_rd_bank),
+      .lp_rd_protect_i  (ld_rd_protect),
       .lp_rd_gnt_o      (ld_rd_gnt),
       .lp_rd_data_o     (ld_rd_data),
       .lp_rd_ce_o       (ld_rd_ce),
@@ -486,6 +491,14 @@ module dz_l1_cache #(
       .fill_hold_o      (fill_hold),
       .wq_empty_o       ()
   );
+
+  // A load pass that only work passing the load hold took from it: a main-pipe read and a tag
+  // port borrow of such work, or its bank queue at the fill mark. The replay queue leaves these
+  // passes out of its urgency bound.
+  logic ld_mp_taken;
+
+  assign ld_mp_taken  = mp_rd_en && mp_rd_banks[ld_rd_bank];
+  assign ld_rd_exempt = (!ld_mp_taken || mp_rd_exempt) && (!alt_rd_en || alt_rd_exempt);
 
   // MSHR FILE, EVICTION BUFFER, SNOOP UNIT, BYPASS AND ACE MASTER
   logic                        [            Mshrs-1:0]               mshr_valid;
@@ -767,6 +780,7 @@ module dz_l1_cache #(
   logic                 rq_lp_upd_wait_gen;
   logic                 rq_lp_upd_main;
   logic                 rq_lp_upd_lost;
+  logic                 rq_lp_upd_exempt;
   logic                 rq_lp_hold;
   logic                 rq_mp_upd_valid;
   logic [   RqBits-1:0] rq_mp_upd_idx;
@@ -785,7 +799,9 @@ module dz_l1_cache #(
   logic [WordBytes-1:0] rq_alloc_fwd_mask;
   logic [ WordBits-1:0] rq_alloc_fwd_data;
   logic                 rq_alloc_zero;
+  logic                 rq_alloc_lost;
   logic                 rq_lp_zero;
+  logic                 rq_lp_urgent;
   logic [ LineAddr-1:0] rq_lk_line;
   logic                 rq_lk_hit;
   logic                 rq_lk_new;
@@ -814,6 +830,7 @@ module dz_l1_cache #(
       .alloc_fwd_mask_i   (rq_alloc_fwd_mask),
       .alloc_fwd_data_i   (rq_alloc_fwd_data),
       .alloc_zero_i       (rq_alloc_zero),
+      .alloc_lost_i       (rq_alloc_lost),
       .zero_pending_i     (zero_slot_valid || zero_mt_valid),
       .lp_upd_valid_i     (rq_lp_upd_valid),
       .lp_upd_idx_i       (rq_lp_upd_idx),
@@ -823,6 +840,7 @@ module dz_l1_cache #(
       .lp_upd_wait_gen_i  (rq_lp_upd_wait_gen),
       .lp_upd_main_i      (rq_lp_upd_main),
       .lp_upd_lost_i      (rq_lp_upd_lost),
+      .lp_upd_exempt_i    (rq_lp_upd_exempt),
       .mp_upd_valid_i     (rq_mp_upd_valid),
       .mp_upd_idx_i       (rq_mp_upd_idx),
       .mp_upd_done_i      (1'b0),
@@ -840,6 +858,7 @@ module dz_l1_cache #(
       .lp_issue_fwd_mask_o(rq_lp_fwd_mask),
       .lp_issue_fwd_data_o(rq_lp_fwd_data),
       .lp_issue_zero_o    (rq_lp_zero),
+      .lp_issue_urgent_o  (rq_lp_urgent),
       .mp_issue_valid_o   (rq_mp_valid),
       .mp_issue_ready_i   (rq_mp_ready),
       .mp_issue_idx_o     (rq_mp_idx),
@@ -977,6 +996,7 @@ module dz_l1_cache #(
       .rq_fwd_mask_i      (rq_lp_fwd_mask),
       .rq_fwd_data_i      (rq_lp_fwd_data),
       .rq_zero_i          (rq_lp_zero),
+      .rq_urgent_i        (rq_lp_urgent),
       .bubble_i           (bubble),
       .zero_valid_i       ({zero_mt_valid, zero_slot_valid}),
       .zero_line_i        ({mt_active_line, zero_slot_line}),
@@ -985,7 +1005,9 @@ module dz_l1_cache #(
       .data_rd_en_o       (ld_rd_en),
       .data_rd_set_o      (ld_rd_set),
       .data_rd_bank_o     (ld_rd_bank),
+      .data_rd_protect_o  (ld_rd_protect),
       .data_rd_gnt_i      (ld_rd_gnt && !alt_rd_en),
+      .data_rd_exempt_i   (ld_rd_exempt),
       .smb_lk_line_o      (smb_lk_line),
       .smb_lk_bank_o      (smb_lk_bank),
       .smb_lk_mask_i      (smb_lk_mask),
@@ -1014,6 +1036,7 @@ module dz_l1_cache #(
       .rq_alloc_fwd_mask_o(rq_alloc_fwd_mask),
       .rq_alloc_fwd_data_o(rq_alloc_fwd_data),
       .rq_alloc_zero_o    (rq_alloc_zero),
+      .rq_alloc_lost_o    (rq_alloc_lost),
       .rq_upd_valid_o     (rq_lp_upd_valid),
       .rq_upd_idx_o       (rq_lp_upd_idx),
       .rq_upd_done_o      (rq_lp_upd_done),
@@ -1022,6 +1045,7 @@ module dz_l1_cache #(
       .rq_upd_wait_gen_o  (rq_lp_upd_wait_gen),
       .rq_upd_main_o      (rq_lp_upd_main),
       .rq_upd_lost_o      (rq_lp_upd_lost),
+      .rq_upd_exempt_o    (rq_lp_upd_exempt),
       .touch_valid_o      (lp_touch_valid),
       .touch_set_o        (lp_touch_set),
       .touch_way_o        (lp_touch_way),
@@ -1417,6 +1441,7 @@ module dz_l1_cache #(
       .tag_rd_syndrome_i  (mt_rd_syndrome),
       .alt_rd_en_o        (alt_rd_en),
       .alt_rd_set_o       (alt_rd_set),
+      .alt_rd_exempt_o    (alt_rd_exempt),
       .alt_rd_tag_i       (lt_rd_tag),
       .alt_rd_state_i     (lt_rd_state),
       .alt_rd_ce_i        (lt_rd_ce),
@@ -1437,6 +1462,7 @@ module dz_l1_cache #(
       .data_rd_set_o      (mp_rd_set),
       .data_rd_way_mask_o (mp_rd_ways),
       .data_rd_bank_mask_o(mp_rd_banks),
+      .data_rd_exempt_o   (mp_rd_exempt),
       .data_rd_sel_way_o  (mp_rd_sel_way),
       .data_rd_data_i     (mp_rd_data),
       .data_rd_poison_i   (mp_rd_poison),

@@ -64,7 +64,7 @@ Arrays
 - The data array has one bank per core data word of the line, and SECDED covers every 64 bits. A full-line read or write of one way uses every bank in one cycle.
 - The L1 reads every way of one bank in parallel with the tags. The L2 reads the tags first and then the hit way only.
 - The L1 keeps two tag copies, one for the load pipe and one for the main pipe. The main pipe writes both.
-- Every data bank has a write queue. Store drains, fill words, corrected words and installs are queued and written in cycles when no read uses the bank. Reads of a queued word see it through a bypass. A queue that is full, or whose oldest write has waited 8 cycles, takes its bank from the load pipe for one cycle, so writes always progress.
+- Every data bank has a write queue. Store drains, fill words, corrected words and installs are queued and written in cycles when no read uses the bank. Reads of a queued word see it through a bypass. A queue at its fill mark, or whose oldest write has waited 8 cycles, takes its bank from the load pipe for one cycle, so writes always progress. A queue that is urgent only by age gives way to the pass of an urgent load (see below) and takes the bank in the next cycle that no such pass reads it.
 - R beats narrower than a bank word are collected into whole bank words before they are queued.
 
 Pipelines
@@ -153,14 +153,15 @@ Cases that meet in the main pipe:
 Loads that lose their bank twice
 --------------------------------
 
-A load that loses its bank is replayed and reaches load stage 1 again three cycles later. A main-pipe reader that comes back at the same pace (the timed scrub at an interval of 3 cycles, or any periodic snoop, victim read, drain, CBO or flush step) would take the same bank on every pass, so a load that loses twice in a row gets precedence.
+A load that loses its bank is replayed and reaches load stage 1 again three cycles later. A main-pipe reader that comes back at the same pace (the timed scrub at an interval of 3 cycles, or any periodic victim read, drain, CBO or flush step) would take the same bank on every pass, so a load that loses twice in a row gets precedence over the cache's own work.
 
-- Load stage 2 reports, with each result of a replayed load, whether its pass lost the data bank or the load tag port. Such a result marks the replay-queue entry urgent, and any other result of the entry clears the mark, as does a new allocation. A load therefore becomes urgent at its second lost pass in a row.
-- While any entry is urgent, the replay queue raises a registered hold to main-pipe stage 0. It is the stage-0 hold that a waiting fill write, MakeUnique install or repair raises. Under it only installs, PLRU touches and repairs that have waited 8 cycles are admitted, and of these only the repairs read a bank.
-- An urgent entry is offered to the load pipe only when the hold was also up in the cycle before (armed). Stage 0 in the two cycles before the load's stage 1 has then admitted no claim of its bank and no scrub or repair, which would borrow the load tag port in its stage 1.
+- Load stage 2 reports with each result, and with the allocation of a new load, whether the pass lost the data bank or the load tag port. Each replay-queue entry keeps that report as its lost bit. A lost pass of an entry whose lost bit is already set makes it urgent. Every other result, and the main pipe's results, clear both bits. A load is therefore urgent from its second lost pass in a row, and the allocating pass of a new load counts as the first.
+- While any entry is urgent, the replay queue raises a registered load hold to main-pipe stage 0. It keeps back the cache's own work that may read a bank or borrow the load tag port: replays to the main pipe, AMO read halves, store drains, maintenance (CBOs and flush steps), prefetches, posted repairs that have waited less than 8 cycles, and the timed scrub. Snoops, AMO write halves, installs (MakeUnique too), WriteClean completions, PLRU touches and repairs that have waited 8 cycles go on, so none of the snoop, AMO or LR-window figures of the specification changes.
+- An urgent entry is offered to the load pipe only when the hold has been up in that cycle and the one before (armed). Stage 0 in those two cycles then admitted no held work, which would claim the bank in the load's stage 1 or borrow the tag port in it.
 - Armed urgent entries go ahead of every other replayed load, round robin among themselves. The other loads keep their own turn, and an offer of theirs that the load pipe refused is kept for them meanwhile.
+- The load pipe marks the stage-1 read of an urgent entry as protected. A bank write queue that is urgent only by the age of its head does not take the bank from a protected read and drains in the next cycle the bank is free. A queue at its fill mark still takes it, so the fill-write and MakeUnique bounds, which wait only for queues to fall below the mark, are unchanged.
 
-A replayed load that loses its bank in stage 1 in cycle y is urgent in y+2, the hold is up in y+3, and the load is offered in y+4 and passes stage 1 in y+5. A bubble of the core-port front end or other armed urgent loads can delay the offer. The hold ends two cycles after the result of a pass that kept its bank. A pass that loses again keeps the entry urgent and the hold up, and the entry is offered again once it is armed. Under the hold an urgent pass can lose its bank only to a repair that has waited 8 cycles, or to the write queue of its bank when that queue is full or its oldest write has waited 8 cycles. The specification bounds how long a load stays urgent, and the replay queue asserts that bound.
+A replayed load that loses its bank in stage 1 in cycle y for the second time in a row is urgent in y+2, the hold is up in y+3, and the load is offered in y+4 and passes stage 1 in y+5. When the hold is already up for another load, it is offered in y+2. The hold stays up while any entry is urgent, also while the load is in the load pipe, and ends two cycles after the result of a pass that kept its bank. A shorter hold would let a store drain issued between two passes fill the load's bank queue to the fill mark at each pass. A pass that loses again keeps the entry urgent and armed, and the entry is offered again in the cycle after that result. An urgent pass can lose only to a snoop with data, an AMO write half, a repair that has waited 8 cycles or a bank queue at its fill mark, and each such loss costs it one pass (3 cycles). The specification gives the bound, and the replay queue asserts it.
 
 Misses and fills
 ================

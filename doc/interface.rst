@@ -285,8 +285,9 @@ Rules of the core port:
 
 - Every request gets exactly one response, except a plain ``DZ_ST_STORE``, which is posted and gets none.
 - Responses may come in any order. A tag is not reused on a channel until its response has been seen.
-- The port accepts one load and one store in every cycle while they hit different banks. With at least four store-merge entries (``smb_entries``) a copy loop runs at one load and one store per cycle. With fewer, the port waits for store-merge entries to drain, and DzCornerTiny, which has two, runs the loop at about 0.89 loads and 0.44 stores per cycle. A store drain that hits reads only the banks of its partial words. A snoop of a type that can carry data, a miss that moves a valid victim out, a CBO, a flush step and a scrub read every bank for one cycle, and a load that loses its bank to them is replayed, which can cost the port one load cycle each. Replayed loads go ahead of new loads, and a replayed load waits for at most ``replay_entries`` - 1 other replayed loads that are not urgent, besides the urgent ones. A replayed load that loses its bank, or the load tag port that a scrub or repair borrows, a second time in a row is made urgent. If that second lost pass is in load stage 1 in cycle y, the load passes stage 1 again in cycle y+5, no main-pipe operation admitted in cycles y+3 and y+4 reads a bank or borrows the tag port except as below, and a hit is answered in cycle y+7.
-- An urgent load can be delayed by a cycle in which the front end keeps load stage 0 free for an NC, device or atomic load response (a bubble), and by a cycle in which another urgent load ahead of it in turn is issued. Its pass can still lose the bank to a repair that has waited 8 cycles, or to the write queue of its bank when that queue is full or its oldest write has waited 8 cycles, and each such loss costs at most ``replay_entries`` + 3 cycles. While the load is urgent there are at most L = ``bank_queue_entries`` + ``mshrs`` + 10 + 2R such losses: the writes the queue held (at most ``bank_queue_entries`` + 4), the writes of the 3 operations already past main-pipe stage 0, one line of fill or MakeUnique data for each MSHR (at most ``mshrs`` + 3, because only those 3 operations can allocate one), and the read and the write of each of the R repairs taken meanwhile. R is at most 5 (the repair queue and its reserved place) unless new ECC errors are found meanwhile. A load therefore stays urgent, and is passed through stage 1 with its bank granted, within (``replay_entries`` + 4) + L times (``replay_entries`` + 3) cycles of its second lost pass, not counting bubbles. With R = 5 this is 1,108 cycles at the L1 default and 176 cycles at DzCornerTiny.
+- The port accepts one load and one store in every cycle while they hit different banks. With at least four store-merge entries (``smb_entries``) a copy loop runs at one load and one store per cycle. With fewer, the port waits for store-merge entries to drain, and DzCornerTiny, which has two, runs the loop at about 0.89 loads and 0.44 stores per cycle. A store drain that hits reads only the banks of its partial words. A snoop of a type that can carry data, a miss that moves a valid victim out, a CBO, a flush step and a scrub read every bank for one cycle, and a load that loses its bank to them is replayed, which can cost the port one load cycle each. Replayed loads go ahead of new loads, and they go on while an atomic, CBO or fence is in progress, because the front end stops only new loads then.
+- A replayed load whose pass loses its bank, or the load tag port that a scrub or repair borrows, a second time in a row is made urgent (the first pass of a new load counts). While a load is urgent, the main pipe admits none of the cache's own work that reads the data array: replays to the main pipe, AMO read halves, store drains, CBOs, flush steps, prefetches, posted repairs that have waited less than 8 cycles and the timed scrub. Snoops, AMO write halves, installs, WriteClean completions and repairs that have waited 8 cycles are admitted as before, so the snoop and atomic figures under Latencies hold unchanged. A bank write queue that is urgent only because its oldest write has waited 8 cycles does not take the bank from an urgent load, and its write is then performed in the next cycle the bank is free.
+- If the second lost pass is in load stage 1 in cycle y, the load passes stage 1 again, with precedence, in cycle y+5 at the latest when nothing below delays it, and a hit is answered two cycles after that pass. Each urgent pass can still lose its bank to a snoop with data, an AMO write half, a repair that has waited 8 cycles or a bank queue at its fill mark. The load is delayed by a cycle in which the front end keeps load stage 0 free for an NC, device or atomic load response (a bubble, inserted only while such a response waits for the port), and by a cycle in which another urgent load ahead of it in turn is issued. With B bubble cycles, U urgent loads including this one, and L urgent passes of this load lost to the causes above, its pass that keeps the bank is in load stage 1 by cycle y + 5 + B + 3L + (L + 1)(U - 1). Not counting bubbles, cycles in which another urgent load is issued while this one waits, and the 3 cycles of each such lost pass, a load stays urgent for at most 5 cycles. The cache bounds L except for snoops: the hold keeps back every new AMO read half and posted repair, and the writes that can bring the queue to its fill mark are those already queued or past main-pipe stage 0, fill and MakeUnique data of the MSHRs in flight, and the words the admitted repairs and AMO write halves correct or write.
 - A cacheable load that hits is answered in cycle 3 when its request handshake is in cycle 0. A load that misses, loses its data bank to the main pipe, meets an ECC error or finds its line pending is replayed and answered later.
 - A load accepted in the same cycle as a store is younger than that store. Every load sees every older store, SC, AMO and CBO_ZERO of this core to the same bytes.
 - Stores to different lines may be performed in any order. A fence is answered when every older store (cacheable or not) has been performed and every older CBO has completed. A cacheable store is performed when its line is Unique in this cache with the data written. An NC or device store is performed when its B has arrived.
@@ -427,7 +428,7 @@ RACK is a one-cycle pulse for every read transaction, in the order of the reads'
 
 The L1 sends the RACK of every read within 6 *D* + 13 cycles of its last R handshake. If that handshake is in cycle *t*, RACK is asserted in one of the cycles *t* + 1 to *t* + 6 *D* + 13. *D* is the depth of the RACK queue, 4 for lines of four or more ACE beats and 8 for lines of one or two beats, so the bound is 37 cycles at builds with four or more beats per line and 61 cycles at the others. Every last R beat takes a slot of the queue, which it gives back when its RACK is sent. A read whose last beat finds the queue full waits in the R buffer, so it can wait for the installs of the *D* reads ahead of it before it gets a slot, and for *D* more installs (of reads ahead of it, or behind it in the install arbitration) before its own. Installs enter the main pipe at least once every 3 cycles while one waits, and RACK follows the install's stage 0 by 5 cycles. With no other read waiting, RACK is asserted 7 cycles after the last R handshake. The L2 gives no such bound, because its installs also wait for room in the inner port's grant queue.
 
-The R beats of a read are written into its way through the bank write queues before its install can enter the main pipe. A fill write is taken within 18 cycles of being offered. Main-pipe reads keep a bank queue from draining and main-pipe writes win a bank over the fill port, so once a fill write has waited 8 cycles the main pipe issues no operation that reads or writes the data array until the write is taken. Installs that write no data and PLRU updates still enter during that time. A MakeUnique install, which writes its line, enters the main pipe within 28 cycles of being offered, under the same rule.
+The R beats of a read are written into its way through the bank write queues before its install can enter the main pipe. A fill write is taken within 18 cycles of being offered. Main-pipe reads keep a bank queue from draining and main-pipe writes win a bank over the fill port, so once a fill write has waited 8 cycles the main pipe issues no operation that reads or writes the data array until the write is taken. Installs that write no data and PLRU updates still enter during that time. A MakeUnique install, which writes its line, enters the main pipe within 28 cycles of being offered, under the same rule. Both bounds wait only for bank queues to fall below their fill mark, and a queue at its fill mark takes its bank from every load, urgent ones too.
 
 At most one transaction per line is outstanding on ACE from one cache. A miss to a line that waits in the eviction buffer is issued after that line's B.
 
@@ -589,7 +590,7 @@ Errors and ECC
 
 Data is protected by SECDED over every 64 bits, and each tag entry (tag, state and directory bits) by one SECDED code. The L1 keeps two copies of the tag array, one read by loads and one by the main pipe, and writes both.
 
-Array errors are handled by one main-pipe operation, the repair. It reads both tag copies of one set and way and, when the way holds a valid line, the whole line. An access that meets an error in a tag entry or in a word it reads does not log the error itself. It posts a repair of that set and way and goes on as given below. The background scrubber issues the same repair for every set and way in turn, one every ``SCRUB_INTERVAL`` cycles while ``CTRL.SCRUB_EN`` is set, starting at set 0, way 0, ways first. Posted repairs run before other main-pipe work except fill installs, and the timed scrub runs only when the main pipe has nothing else to do. A posted repair that has waited 8 cycles goes ahead of fill installs, and until it has entered the main pipe holds every operation that reads or writes the data array. A posted repair therefore enters the main pipe within 18 cycles of being offered to it. A way reserved for a fill is left alone.
+Array errors are handled by one main-pipe operation, the repair. It reads both tag copies of one set and way and, when the way holds a valid line, the whole line. An access that meets an error in a tag entry or in a word it reads does not log the error itself. It posts a repair of that set and way and goes on as given below. The background scrubber issues the same repair for every set and way in turn, one every ``SCRUB_INTERVAL`` cycles while ``CTRL.SCRUB_EN`` is set, starting at set 0, way 0, ways first. Posted repairs run before other main-pipe work except fill installs, and the timed scrub runs only when the main pipe has nothing else to do. While an L1 load is urgent (Core port), posted repairs wait until they have waited 8 cycles and the timed scrub waits. A posted repair that has waited 8 cycles goes ahead of fill installs, and until it has entered the main pipe holds every operation that reads or writes the data array. A posted repair therefore enters the main pipe within 18 cycles of being offered to it. A way reserved for a fill is left alone.
 
 .. list-table:: What a repair finds and does
    :header-rows: 1
@@ -835,7 +836,7 @@ Ordering where requests meet
    * - Misses when every MSHR is busy
      - they wait in the replay queue (in the L2, acquires in the acquire queue). A freed MSHR wakes one waiter, and a woken request that does not allocate passes the wake-up on, so no waiter is left asleep while an MSHR is free
    * - Requests in the L1 replay queue ready to issue to the same pipe
-     - issued round robin. A ready request is issued after at most ``replay_entries`` - 1 issues of other requests to that pipe, and it stays offered until the pipe takes it. A request waiting for a free MSHR is woken after at most ``replay_entries`` - 1 wake-ups of other such requests
+     - issued round robin, urgent loads (Core port) ahead of the others and in turn among themselves. A ready request is issued after at most ``replay_entries`` - 1 issues of other requests of its kind (urgent or not) to that pipe, and a request that is not urgent also waits while urgent ones are issued. An urgent load is offered only once the main pipe has been held for two cycles, so it can wait up to two cycles after it turns urgent. An offer stays until the pipe takes it, except that an offer of a request that is not urgent gives way to urgent ones meanwhile and is offered again after them. A request waiting for a free MSHR is woken after at most ``replay_entries`` - 1 wake-ups of other such requests
    * - Miss when every way of its set is reserved or poisoned
      - waits for a reservation to end. When every way is poisoned it is answered with ``DZ_ERR_ECC`` (in the L2, a grant with the error and the full beat count, or an acknowledge for Zero). An L2 way also counts as taken while a probe job of its line is open, and an acquire whose victim is dirty waits for room in the eviction buffer
    * - Miss to a line in the eviction buffer

@@ -44,7 +44,7 @@ How the proofs are built
 - A "tracked" item is chosen by the solver: a symbolic data value (FIFO), a symbolic CR value given to one snoop (snoop unit), or one entry index (MSHR file, eviction buffer). Because the choice is free, a property shown for the tracked item holds for every item.
 - Unbounded proofs use ``abc pdr`` or k-induction with ``smtbmc`` (yices, or bitwuzla for the eviction buffer, where yices stalls in the base case). For k-induction the harnesses add invariants that tie the reference state to the RTL registers, for example the fill buffer contents of the MSHR file and the W-order FIFO of the eviction buffer. These invariants are assertions too, so they are proved and never assumed.
 - Each unit has a cover task that reaches the interesting corners (a full queue, a retried snoop, a cancelled eviction, an install after a whole line) to show that the assumptions leave the properties something to check.
-- We checked that the proofs can fail by running hand-made faults in a scratch copy: a FIFO count that never decrements, a write to the read pointer, an arbiter that ignores its turn, a replay queue that forgets recent MSHR frees, an allocation that overwrites entry 0, a snoop head that answers before the main pipe, an allocation into the commanded instead of the free MSHR, fill words tagged with the wrong MSHR, an AW arbiter that ignores pipe snoops, B responses that are not reported, a replay queue whose loads ignore older loads of their word, an allocation that drops the older loads from its mask, a replay queue that offers an urgent load before it is armed, and a snoop unit that lets a younger slot take the buffer kept for the two oldest. Each was caught.
+- We checked that the proofs can fail by running hand-made faults in a scratch copy: a FIFO count that never decrements, a write to the read pointer, an arbiter that ignores its turn, a replay queue that forgets recent MSHR frees, an allocation that overwrites entry 0, a snoop head that answers before the main pipe, an allocation into the commanded instead of the free MSHR, fill words tagged with the wrong MSHR, an AW arbiter that ignores pipe snoops, B responses that are not reported, a replay queue whose loads ignore older loads of their word, an allocation that drops the older loads from its mask, a replay queue that offers an urgent load before it is armed, a replay queue that makes a load urgent at its first lost pass, and a snoop unit that lets a younger slot take the buffer kept for the two oldest. Each was caught.
 
 Primitives
 ==========
@@ -213,7 +213,7 @@ The harness uses ``DzCornerTiny`` with 4 replay entries (2 MSHRs, 2 eviction ent
 
 - A new waiting load registers only while ``free_count_o`` is not zero, with any wait condition except BUSY.
 - An issue handshake only while the queue offers one. Each pipe returns one result for every request it took, 2 (load pipe) or 3 (main pipe) cycles after the issue at the earliest, with any new condition or done.
-- A load-pipe result may report a pass that lost its bank. Such a result is not done, not bound for the main pipe and ready, as the load pipe sends it.
+- A load-pipe result, and a new waiting load, may report a pass that lost its bank. Such a result or load is not done, not bound for the main pipe and ready, as the load pipe sends it. A lost pass may also be reported as lost only to work that the load hold lets through.
 - MSHR frees, eviction completions and the any-MSHR wake-up are free.
 - Each new request carries one of four core-word addresses, so loads of one word and of different words meet.
 
@@ -246,9 +246,15 @@ The tracked request has a tag that no other live request carries. Its entry is r
    * - An entry is armed only after the main-pipe hold was up in that cycle and the one before, and the hold stays up while an entry is urgent
      - ``armed_held``
      - ``replay_armed_held``, ``replay_hold_while_urgent``
-   * - An urgent entry is live, bound for the load pipe, and ready for it or in it
-     - ``urgent_live``, ``urgent_cond``, ``urgent_in_order``
-     - the queue's own urgent-entry assertions
+   * - The offer to the load pipe is marked urgent exactly when its entry is urgent
+     - ``urgent_marked``
+     - ``replay_urgent_marked``
+   * - An entry turns urgent only at a lost pass that follows a lost pass, and an urgent entry's last pass lost
+     - ``urgent_second_loss``, ``urgent_lost``
+     - ``replay_urgent_second_loss``, ``replay_urgent_lost``
+   * - An entry whose last pass lost, or which is urgent, is live, bound for the load pipe, and ready for it or in it
+     - ``lost_cond``, ``urgent_live``, ``urgent_cond``, ``urgent_in_order``
+     - the queue's own lost-pass and urgent-entry assertions
 
 For the same-word order the solver marks a second load (``mark_younger_i``), allocated while the tracked request waits and for its core word. The pair ends when either load is answered. The younger load must not be issued while the tracked one is live, which stands for every pair of loads of one word because both choices are free. The queue's own assertion numbers every allocation with a 32-bit counter instead, which a proof cannot afford. The invariants ``younger_kept``, ``younger_word``, ``younger_behind`` and ``tracked_word`` tie the pair to the queue's entry, address and older-load registers. The covers ``younger_held`` (the younger load ready but held back) and ``younger_released`` (the older load answered with the younger one ready) show that the order is exercised.
 

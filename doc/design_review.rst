@@ -692,3 +692,53 @@ Store fill hold review
      - low, performance
      - Measure ``top_ldst_*`` and the DzCornerTiny copy-loop rates with the change before it lands.
      - not built
+
+Load precedence review
+======================
+
+A replayed L1 load whose pass loses its data bank or the load tag port a second time in a row is urgent. While any load is urgent the main pipe admits none of the cache's own work that reads the data array (replays to the main pipe, AMO read halves, store drains, maintenance, prefetches, posted repairs that have waited less than 8 cycles and the timed scrub), while snoops, AMO write halves, installs, WriteClean completions, PLRU touches and repairs that have waited 8 cycles go on. An urgent load is offered once that hold has been up for two cycles, ahead of the other replayed loads, and its stage-1 read is protected from a bank write queue that is urgent only by age. The change mends loads starved by the timed scrub at an interval of 3 cycles, which took the bank or the tag port of the same replayed loads on every pass. The plan was reviewed against the requirements and the specification alone, and it is in the RTL with the fixes below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 34 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P1
+     - 64-byte lines, 256-bit ACE and memory returning a line every 3 cycles, with loads to bank b every cycle and the scrub every 3 cycles. A fill word enters b's write queue every 3 cycles and turns urgent by age exactly at the urgent load's passes, so every pass is lost while the fills last (about 96 cycles), and the hold delays the cache's own work that long.
+     - medium, bound and performance
+     - The load pipe marks the stage-1 read of an urgent load as protected. A bank queue that is urgent only by age does not take the bank from it and drains in the next cycle the bank is free. A queue at its fill mark still wins, so the fill-write (18 cycles) and MakeUnique (28 cycles) bounds stand.
+     - ``data_array_b*`` (aged write held off by protected reads and drained after them, full queue winning over a protected read), the data array's assertion on protected reads. The fill pattern itself is not tested directly
+   * - P2
+     - The hold stays up while the urgent load is in the load pipe, although only the two cycles before its stage 1 protect it. Five loads turning urgent one cycle apart keep the hold up for 9 cycles where 6 would do.
+     - low, performance
+     - None. With only two held cycles a store drain admitted between two passes can bring the load's bank queue to its fill mark at each urgent pass, which leaves the load no bound, so the hold stays up while any load is urgent.
+     - ``pipe_replay`` (hold ends two cycles after a granted pass), ``replay_hold_while_urgent``
+   * - P3
+     - An old entry turns urgent at its first lost pass. An install wakes load L in its stage 3, and the miss the same install woke reads every bank when L is in stage 1, so L is urgent at once and a 5-cycle hold follows.
+     - low, performance
+     - Each entry keeps a lost bit beside the urgent bit. A lost pass makes the entry urgent only if its last pass lost too, and the allocating pass of a new load counts. Every other result clears both bits.
+     - ``pipe_replay`` (one lost pass leaves a load normal, two in a row make it urgent), the replay proof (``urgent_second_loss``, ``urgent_lost``, ``lost_cond``)
+   * - P4
+     - The bound was a formula without a number, and a fixed-count assertion fires on legal traffic: loads streaming over lines with double-bit errors post repairs that go past the hold after 8 cycles and take urgent passes again and again.
+     - medium, specification
+     - The specification (Core port) states the bound from the second lost pass with bubbles, other urgent loads and the urgent passes lost to snoops with data, AMO write halves, repairs that have waited 8 cycles and queues at the fill mark. The load pipe reports whether a lost pass lost only to such work. The replay queue counts an entry's urgent cycles without those and asserts at most 5.
+     - ``gen_urgent_bound`` in every L1 run, ``feat_ecc_rand_single``, ``feat_ecc_rand_double``. With the load hold cut off it fires in ``top_rule_scrub_starve``, which with ``top_b2_rule_scrub_starve`` covers the reported case
+   * - P5
+     - The hold also stopped snoops without data, MakeUnique installs, WriteClean completions and AMO write halves, and no latency figure counted it. The LR-window figure has one cycle of slack, so a hold of about 9 cycles when the snoop is released breaks it, and the busy CR of ``top_snoop_busy`` grew from 16 to 18 cycles. The exemption left out a timed scrub at the head of the repair port.
+     - high, figure
+     - The load hold is a gate of its own in stage 0 and holds only the cache's own work that may read a bank. Snoops, AMO write halves, installs, WriteClean completions, touches and the repair port's head once it has waited 8 cycles (a timed scrub too while repairs wait behind it) go on, so the snoop, AMO and LR-window figures are unchanged.
+     - ``top_snoop_busy`` (worst CR 16 cycles), ``top_snoop_busy_write``, ``top_rule_amo_stream_snoop``, the arbiter's assertions on what enters stage 0 under the load hold
+   * - P6
+     - The replay-order row of the specification became false: an urgent entry is withheld until armed, and a non-urgent entry is passed each time an urgent one is issued.
+     - low, documents
+     - The row states the order per kind, the two-cycle wait of an urgent load and the kept offer of the others.
+     - the replay proof (``lp_wait_bounded`` per kind), the queue's ``gen_fair`` assertions
+   * - P7
+     - Nothing said that stage 0 takes an armed entry. If the core port also stopped replays during an atomic, an AMO read half issued before the hold, whose write half is then held, would leave the urgent load and the atomic waiting for each other.
+     - high, hang
+     - Replays go on during atomics, CBOs and fences, AMO write halves pass the hold, and bubbles are inserted only while an NC, device or atomic load response waits. The specification states it, and the load pipe asserts that an urgent offer is taken unless a bubble is up.
+     - the load-pipe assertion in every L1 run, ``top_rule_nc_rsp_replay``, ``top_rule_nc_rsp_burst``. The atomic case is not tested directly

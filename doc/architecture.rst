@@ -64,7 +64,7 @@ Arrays
 - The data array has one bank per core data word of the line, and SECDED covers every 64 bits. A full-line read or write of one way uses every bank in one cycle.
 - The L1 reads every way of one bank in parallel with the tags. The L2 reads the tags first and then the hit way only.
 - The L1 keeps two tag copies, one for the load pipe and one for the main pipe. The main pipe writes both.
-- Every data bank has a write queue. Store drains, fill words, corrected words and installs are queued and written in cycles when no read uses the bank. Reads of a queued word see it through a bypass. A queue that is full, or whose oldest write has waited 8 cycles, takes its bank from the load pipe for one cycle, so writes always progress.
+- Every data bank has a write queue. Store drains, fill words, corrected words and installs are queued and written in cycles when no read uses the bank. Reads of a queued word see it through a bypass. A queue at its fill mark, or whose oldest write has waited 8 cycles, takes its bank from the load pipe for one cycle, so writes always progress. A queue that is urgent only by age gives way to the pass of an urgent load (see below) and takes the bank in the next cycle that no such pass reads it.
 - R beats narrower than a bank word are collected into whole bank words before they are queued.
 
 Pipelines
@@ -147,8 +147,21 @@ Cases that meet in the main pipe:
 - A fill install beside a store drain. An install reads nothing and claims nothing. Fill words enter the bank write queues through the fill port, which gives way only to a main-pipe push of the same cycle, never to a claim. A claim keeps the queue from draining into the bank. The fill wait bound still holds, because after 8 cycles of waiting stage 0 holds every source that claims. The MakeUnique install writes its line through the main-pipe push in stage 3, like any other write, so the hold also keeps it out of stage 0.
 - A snoop of a line that a miss chooses as its victim in the same cycle. Both are in one set, so the interlock puts one behind the other. When the miss goes first, its stage 2 reads every way of every bank (a free MSHR and a line not pending), its stage 3 picks the victim way from the registered victim, moves the line into the eviction buffer and writes the tag Invalid. The snoop's stage 1 comes in the cycle after that and finds the eviction entry, which answers it. When the snoop goes first, it reads every way in stage 2 and writes the new state in stage 3, and the miss then sees that state and chooses its victim from it.
 - A bank write-queue bypass of the word being read. Stage 2 looks up the set in every way of each claimed bank, with a push of the same cycle counted as the youngest entry of its way, and registers a hit and a slot per way. Stage 3 takes the hit and slot of the registered way. The slot still holds the word, because the bank did not drain in stage 2 and a push only writes a free entry.
-- A load to a claimed bank. The load loses its bank in stage 1 and goes to the replay queue, also when stage 2 then reads nothing in that bank. This is the load-rate cost of the plan. ``top_ldst_rate`` measures it with one open store entry, and ``top_ldst_copy_loop`` and ``top_ldst_copy_stride`` with a drain every eighth store and a drain of one partial word every store.
+- A load to a claimed bank. The load loses its bank in stage 1 and goes to the replay queue, also when stage 2 then reads nothing in that bank, and a second loss in a row makes it urgent (see below). This is the load-rate cost of the plan. ``top_ldst_rate`` measures it with one open store entry, and ``top_ldst_copy_loop`` and ``top_ldst_copy_stride`` with a drain every eighth store and a drain of one partial word every store.
 - An ECC cancel in stage 3. The word is decoded after the way select, and the cancel changes only what stage 3 puts into registers and queues, the stage-4 tag write among them. The operation behind it claims from its own registers, so the cancel reaches no RAM pin in that cycle.
+
+Loads that lose their bank twice
+--------------------------------
+
+A load that loses its bank is replayed and reaches load stage 1 again three cycles later. A main-pipe reader that comes back at the same pace (the timed scrub at an interval of 3 cycles, or any periodic victim read, drain, CBO or flush step) would take the same bank on every pass, so a load that loses twice in a row gets precedence over the cache's own work.
+
+- Load stage 2 reports with each result, and with the allocation of a new load, whether the pass lost the data bank or the load tag port. Each replay-queue entry keeps that report as its lost bit. A lost pass of an entry whose lost bit is already set makes it urgent. Every other result, and the main pipe's results, clear both bits. A load is therefore urgent from its second lost pass in a row, and the allocating pass of a new load counts as the first.
+- While any entry is urgent, the replay queue raises a registered load hold to main-pipe stage 0. It keeps back the cache's own work that may read a bank or borrow the load tag port: replays to the main pipe, AMO read halves, store drains, maintenance (CBOs and flush steps), prefetches, posted repairs that have waited less than 8 cycles, and the timed scrub. Snoops, AMO write halves, installs (MakeUnique too), WriteClean completions, PLRU touches and repairs that have waited 8 cycles go on, so none of the snoop, AMO or LR-window figures of the specification changes.
+- An urgent entry is offered to the load pipe only when the hold has been up in that cycle and the one before (armed). Stage 0 in those two cycles then admitted no held work, which would claim the bank in the load's stage 1 or borrow the tag port in it.
+- Armed urgent entries go ahead of every other replayed load, round robin among themselves. The other loads keep their own turn, and an offer of theirs that the load pipe refused is kept for them meanwhile.
+- The load pipe marks the stage-1 read of an urgent entry as protected. A bank write queue that is urgent only by the age of its head does not take the bank from a protected read and drains in the next cycle the bank is free. A queue at its fill mark still takes it, so the fill-write and MakeUnique bounds, which wait only for queues to fall below the mark, are unchanged.
+
+A replayed load that loses its bank in stage 1 in cycle y for the second time in a row is urgent in y+2, the hold is up in y+3, and the load is offered in y+4 and passes stage 1 in y+5. When the hold is already up for another load, it is offered in y+2. The hold stays up while any entry is urgent, also while the load is in the load pipe, and ends two cycles after the result of a pass that kept its bank. A shorter hold would let a store drain issued between two passes fill the load's bank queue to the fill mark at each pass. A pass that loses again keeps the entry urgent and armed, and the entry is offered again in the cycle after that result. An urgent pass can lose only to a snoop with data, an AMO write half, a repair that has waited 8 cycles or a bank queue at its fill mark, and each such loss costs it one pass (3 cycles). The specification gives the bound, and the replay queue asserts it.
 
 Misses and fills
 ================

@@ -28,6 +28,7 @@ module dz_pipe_replay #(
     input  logic [WordBytes-1:0] alloc_fwd_mask_i,     // store bytes seen at the first lookup
     input  logic [ WordBits-1:0] alloc_fwd_data_i,
     input  logic                 alloc_zero_i,         // younger than a pending CBO_ZERO
+    input  logic                 alloc_lost_i,         // its first pass lost its bank or tag port
     input  logic                 zero_pending_i,       // a CBO_ZERO is taken and not answered
     // Result of a replayed load in load pipe stage 2
     input  logic                 lp_upd_valid_i,
@@ -37,6 +38,8 @@ module dz_pipe_replay #(
     input  logic [ WaitBits-1:0] lp_upd_wait_idx_i,
     input  logic                 lp_upd_wait_gen_i,
     input  logic                 lp_upd_main_i,
+    input  logic                 lp_upd_lost_i,        // the pass lost its bank or tag port
+    input  logic                 lp_upd_exempt_i,      // only to work the load hold lets through
     // Result of a replayed load in main pipe stage 3
     input  logic                 mp_upd_valid_i,
     input  logic [  IdxBits-1:0] mp_upd_idx_i,
@@ -56,6 +59,7 @@ module dz_pipe_replay #(
     output logic [WordBytes-1:0] lp_issue_fwd_mask_o,
     output logic [ WordBits-1:0] lp_issue_fwd_data_o,
     output logic                 lp_issue_zero_o,
+    output logic                 lp_issue_urgent_o,
     // Issue to the main pipe
     output logic                 mp_issue_valid_o,
     input  logic                 mp_issue_ready_i,
@@ -63,6 +67,8 @@ module dz_pipe_replay #(
     output logic [  TagBits-1:0] mp_issue_tag_o,
     output logic [ LineAddr-1:0] mp_issue_line_o,
     output logic [          2:0] mp_issue_size_o,
+    // Main-pipe hold for a load that lost its bank twice in a row
+    output logic                 lp_hold_o,
     // Wake-up events
     input  logic                 mshr_free_valid_i,    // main pipe freed an MSHR
     input  logic [ WaitBits-1:0] mshr_free_idx_i,
@@ -123,6 +129,8 @@ module dz_pipe_replay #(
   logic [Entries-1:0][WordBytes-1:0] fwd_mask_q;
   logic [Entries-1:0][WordBits-1:0] fwd_data_q;
   logic [Entries-1:0] zero_q;
+  logic [Entries-1:0] lost_q;  // its last pass lost its bank or tag port
+  logic [Entries-1:0] urgent_q;  // and so did the pass before
   logic [Entries-1:0][Entries-1:0] older_q;  // loads of the same core word that came first
   logic [Entries-1:0] older_wait;
   logic [Entries-1:0] alloc_older;
@@ -227,15 +235,15 @@ module dz_pipe_replay #(
   );
 
   // ISSUE SELECTION
-  // Round robin over the ready entries of each pipe. An offer the pipe refuses is held until it is
+  // Round robin over the ready entries of each pipe. An offer the pipe refuses is kept until it is
   // taken, so the turn moves only with an issue and a ready entry waits for at most Entries - 1
-  // issues of other entries to its pipe.
+  // issues of other entries of its kind to its pipe.
   logic [Entries-1:0] lp_ready_vec;
   logic [Entries-1:0] mp_ready_vec;
   logic [Entries-1:0] lp_pick;
   logic [Entries-1:0] mp_pick;
-  logic               lp_hold_q;
-  logic               mp_hold_q;
+  logic               lp_keep_q;
+  logic               mp_keep_q;
 
   // Loads of one core word issue in the order they arrived, so a later one never returns an older
   // value than an earlier one
@@ -250,17 +258,69 @@ module dz_pipe_replay #(
                                  main_q[entry] && !older_wait[entry];
   end
 
+  // URGENT LOADS
+  // While an entry is urgent the main pipe admits none of the cache's own work that reads the
+  // data array. An urgent entry is offered only once that hold has been up for two cycles,
+  // because stage 0 of the main pipe in the two cycles before the load's stage 1 decides who owns
+  // its bank and its tag port. Urgent entries then go ahead of every other load, in turn among
+  // themselves. The hold stays up while the load is in the pipe, so a store drain or other work
+  // cannot fill its bank queue to the fill mark in between two passes.
+  logic [Entries-1:0] urgent_ready_vec;
+  logic [Entries-1:0] normal_ready_vec;
+  logic               lp_hold_q;
+  logic               armed_q;
+  logic               urgent_offer;
+  logic               urgent_keep_q;
+  logic [Entries-1:0] urgent_pick;
+  logic [IdxBits-1:0] urgent_idx;
+  logic [Entries-1:0] normal_pick;
+  logic [IdxBits-1:0] normal_idx;
+  logic               normal_valid;
+
+  assign urgent_ready_vec = lp_ready_vec & urgent_q;
+  assign normal_ready_vec = lp_ready_vec & ~urgent_q;
+  assign urgent_offer     = armed_q && (urgent_ready_vec != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lp_hold_q <= 1'b0;
+      armed_q   <= 1'b0;
+    end else begin
+      lp_hold_q <= (urgent_q != '0);
+      armed_q   <= lp_hold_q && (urgent_q != '0);
+    end
+  end
+
+  assign lp_hold_o = lp_hold_q;
+
+  dz_rr_arb #(
+      .N(Entries)
+  ) u_urgent_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (armed_q ? urgent_ready_vec : '0),
+      .hold_i     (urgent_keep_q),
+      .gnt_o      (urgent_pick),
+      .gnt_index_o(urgent_idx),
+      .gnt_valid_o()
+  );
+
+  // The other loads' turn stands still while urgent ones are offered
   dz_rr_arb #(
       .N(Entries)
   ) u_lp_arb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .req_i      (lp_ready_vec),
-      .hold_i     (lp_hold_q),
-      .gnt_o      (lp_pick),
-      .gnt_index_o(lp_issue_idx_o),
-      .gnt_valid_o(lp_issue_valid_o)
+      .req_i      (urgent_offer ? '0 : normal_ready_vec),
+      .hold_i     (lp_keep_q && !urgent_offer),
+      .gnt_o      (normal_pick),
+      .gnt_index_o(normal_idx),
+      .gnt_valid_o(normal_valid)
   );
+
+  assign lp_pick          = urgent_offer ? urgent_pick : normal_pick;
+  assign lp_issue_idx_o   = urgent_offer ? urgent_idx : normal_idx;
+  assign lp_issue_valid_o = urgent_offer || normal_valid;
 
   dz_rr_arb #(
       .N(Entries)
@@ -268,7 +328,7 @@ module dz_pipe_replay #(
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .req_i      (mp_ready_vec),
-      .hold_i     (mp_hold_q),
+      .hold_i     (mp_keep_q),
       .gnt_o      (mp_pick),
       .gnt_index_o(mp_issue_idx_o),
       .gnt_valid_o(mp_issue_valid_o)
@@ -276,11 +336,13 @@ module dz_pipe_replay #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      lp_hold_q <= 1'b0;
-      mp_hold_q <= 1'b0;
+      lp_keep_q     <= 1'b0;
+      urgent_keep_q <= 1'b0;
+      mp_keep_q     <= 1'b0;
     end else begin
-      lp_hold_q <= lp_issue_valid_o && !lp_issue_ready_i;
-      mp_hold_q <= mp_issue_valid_o && !mp_issue_ready_i;
+      lp_keep_q     <= urgent_offer ? lp_keep_q : (normal_valid && !lp_issue_ready_i);
+      urgent_keep_q <= urgent_offer && !lp_issue_ready_i;
+      mp_keep_q     <= mp_issue_valid_o && !mp_issue_ready_i;
     end
   end
 
@@ -291,6 +353,7 @@ module dz_pipe_replay #(
   assign lp_issue_fwd_mask_o = fwd_mask_q[lp_issue_idx_o];
   assign lp_issue_fwd_data_o = fwd_data_q[lp_issue_idx_o];
   assign lp_issue_zero_o = zero_q[lp_issue_idx_o];
+  assign lp_issue_urgent_o = urgent_offer;
 
   // A load held for a CBO_ZERO is younger than every buffered store, which drains ahead of that
   // CBO. Stores therefore pass it, or the CBO would wait for the load that waits for the CBO.
@@ -363,6 +426,8 @@ module dz_pipe_replay #(
       fwd_mask_q <= '0;
       fwd_data_q <= '0;
       zero_q     <= '0;
+      lost_q     <= '0;
+      urgent_q   <= '0;
       older_q    <= '0;
     end else begin
       for (int unsigned entry = 0; entry < Entries; entry++) begin
@@ -410,6 +475,8 @@ module dz_pipe_replay #(
           wait_idx_q[entry] <= lp_upd_wait_idx_i;
           wait_gen_q[entry] <= lp_upd_wait_gen_i;
           main_q[entry]     <= lp_upd_main_i;
+          lost_q[entry]     <= lp_upd_lost_i;
+          urgent_q[entry]   <= lp_upd_lost_i && lost_q[entry];
         end
         if (mp_upd_valid_i && (32'(mp_upd_idx_i) == entry)) begin
           token_q[entry]    <= 1'b0;
@@ -418,6 +485,8 @@ module dz_pipe_replay #(
           wait_idx_q[entry] <= mp_upd_wait_idx_i;
           wait_gen_q[entry] <= mp_upd_wait_gen_i;
           main_q[entry]     <= mp_upd_main_i;
+          lost_q[entry]     <= 1'b0;
+          urgent_q[entry]   <= 1'b0;
         end
 
         // A freed entry is dropped from every mask before its slot can be taken again
@@ -444,6 +513,8 @@ module dz_pipe_replay #(
           fwd_mask_q[entry] <= alloc_fwd_mask_i;
           fwd_data_q[entry] <= alloc_fwd_data_i;
           zero_q[entry]     <= alloc_zero_i && zero_pending_i;
+          lost_q[entry]     <= alloc_lost_i;
+          urgent_q[entry]   <= 1'b0;
           older_q[entry]    <= alloc_older;
         end
       end
@@ -535,7 +606,8 @@ module dz_pipe_replay #(
     else $error("dz_pipe_replay: entry %0d issued before an older load of its core word", entry);
   end
 
-  // Bounded wait: issues or wake-ups of other entries while an entry is ready or waiting
+  // Bounded wait: issues or wake-ups of other entries while an entry is ready or waiting. Urgent
+  // loads pass the others, so a load is counted only against loads of its own kind.
   for (genvar entry = 0; entry < Entries; entry++) begin : gen_fair
     logic [CountBits-1:0] lp_passed_q;
     logic [CountBits-1:0] mp_passed_q;
@@ -549,7 +621,8 @@ module dz_pipe_replay #(
       end else begin
         if (!lp_ready_vec[entry]) begin
           lp_passed_q <= '0;
-        end else if (lp_issue_valid_o && lp_issue_ready_i && !lp_pick[entry]) begin
+        end else if (lp_issue_valid_o && lp_issue_ready_i && !lp_pick[entry] &&
+                     (urgent_offer == urgent_q[entry])) begin
           lp_passed_q <= lp_passed_q + 1'b1;
         end
         if (!mp_ready_vec[entry]) begin
@@ -571,6 +644,77 @@ module dz_pipe_replay #(
 
     assert property (@(posedge clk_i) disable iff (!rst_ni) any_passed_q < CountBits'(Entries))
     else $error("dz_pipe_replay: entry %0d passed over by %0d free-MSHR wake-ups", entry, Entries);
+  end
+
+  // Urgent loads
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (urgent_q & ~(valid_q & ~main_q)) == '0)
+  else $error("dz_pipe_replay: urgent entry that is free or bound for the main pipe");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (urgent_q & ~lost_q) == '0)
+  else $error("dz_pipe_replay: urgent entry whose last pass kept its bank");
+
+  for (genvar entry = 0; entry < Entries; entry++) begin : gen_urgent_cond
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     lost_q[entry] |-> (cond_q[entry] == CondReady) || (cond_q[entry] == CondBusy))
+    else $error("dz_pipe_replay: entry %0d sleeps on an event after a lost pass", entry);
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   lp_upd_valid_i && lp_upd_lost_i |-> !lp_upd_done_i && !lp_upd_main_i &&
+                   (lp_upd_cond_i == CondReady))
+  else $error("dz_pipe_replay: a pass that lost its bank was not sent back ready");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   alloc_valid_i && alloc_lost_i |-> !alloc_main_i && (alloc_cond_i == CondReady))
+  else $error("dz_pipe_replay: a new load that lost its bank was not queued ready");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   lp_issue_valid_o && urgent_q[lp_issue_idx_o] |-> armed_q)
+  else $error("dz_pipe_replay: urgent entry offered before the main pipe was held");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   armed_q && (urgent_ready_vec != '0) |-> lp_issue_valid_o &&
+                   urgent_q[lp_issue_idx_o])
+  else $error("dz_pipe_replay: urgent entry not offered first");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) armed_q |-> lp_hold_q && $past(lp_hold_q))
+  else $error("dz_pipe_replay: urgent entry offered without two held cycles before it");
+
+  // Urgency bound. The count leaves out the cycles in which the entry is ready and armed and
+  // stage 0 takes another urgent load or a bubble, and the three cycles of each pass that lost
+  // only to work the load hold lets through (a snoop with data, an AMO write half, a repair that
+  // has waited 8 cycles or a bank queue at its fill mark). What is left is the two cycles before
+  // the entry is armed and the pass that keeps its bank, so a pass lost to held work, or an
+  // armed entry left waiting, shows at once.
+  localparam int unsigned PassCycles = 3;
+  localparam int unsigned UrgentLimit = 2 + PassCycles;
+
+  for (genvar entry = 0; entry < Entries; entry++) begin : gen_urgent_bound
+    logic [15:0] urgent_cycles_q;
+    logic        passed_over;
+    logic        excused;
+
+    assign passed_over = lp_ready_vec[entry] && urgent_offer &&
+                         !(lp_issue_ready_i && lp_pick[entry]);
+    assign excused = lp_upd_valid_i && (32'(lp_upd_idx_i) == entry) && lp_upd_exempt_i;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        urgent_cycles_q <= '0;
+      end else if (!urgent_q[entry]) begin
+        urgent_cycles_q <= '0;
+      end else if (excused) begin
+        urgent_cycles_q <= urgent_cycles_q + 1'b1 - 16'(PassCycles);
+      end else if (!passed_over && (urgent_cycles_q != '1)) begin
+        urgent_cycles_q <= urgent_cycles_q + 1'b1;
+      end
+    end
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     urgent_q[entry] |-> 32'(urgent_cycles_q) < UrgentLimit)
+    else $error("dz_pipe_replay: entry %0d urgent for %0d cycles beyond its exempt losses",
+                entry, urgent_cycles_q);
   end
 `endif
 

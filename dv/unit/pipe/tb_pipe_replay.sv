@@ -25,11 +25,15 @@ module tb_pipe_replay;
   logic [2:0]           alloc_cond;
   logic [WaitBits-1:0]  alloc_wait;
   logic                 alloc_main;
+  logic                 alloc_lost;
   logic                 lp_upd_valid;
   logic [IdxBits-1:0]   lp_upd_idx;
   logic                 lp_upd_done;
   logic [2:0]           lp_upd_cond;
   logic [WaitBits-1:0]  lp_upd_wait;
+  logic                 lp_upd_lost;
+  logic                 lp_hold;
+  logic                 lp_urgent;
   logic                 mp_upd_valid;
   logic [IdxBits-1:0]   mp_upd_idx;
   logic [2:0]           mp_upd_cond;
@@ -70,6 +74,7 @@ module tb_pipe_replay;
       .alloc_fwd_mask_i  ('0),
       .alloc_fwd_data_i  ('0),
       .alloc_zero_i      (1'b0),
+      .alloc_lost_i      (alloc_lost),
       .zero_pending_i    (1'b0),
       .lp_upd_valid_i    (lp_upd_valid),
       .lp_upd_idx_i      (lp_upd_idx),
@@ -78,6 +83,8 @@ module tb_pipe_replay;
       .lp_upd_wait_idx_i (lp_upd_wait),
       .lp_upd_wait_gen_i (1'b0),
       .lp_upd_main_i     (1'b0),
+      .lp_upd_lost_i     (lp_upd_lost),
+      .lp_upd_exempt_i   (lp_upd_lost),
       .mp_upd_valid_i    (mp_upd_valid),
       .mp_upd_idx_i      (mp_upd_idx),
       .mp_upd_done_i     (1'b0),
@@ -94,12 +101,14 @@ module tb_pipe_replay;
       .lp_issue_err_o    (),
       .lp_issue_fwd_mask_o(),
       .lp_issue_fwd_data_o(),
+      .lp_issue_urgent_o (lp_urgent),
       .mp_issue_valid_o  (mp_valid),
       .mp_issue_ready_i  (mp_ready),
       .mp_issue_idx_o    (mp_idx),
       .mp_issue_tag_o    (mp_tag),
       .mp_issue_line_o   (),
       .mp_issue_size_o   (),
+      .lp_hold_o         (lp_hold),
       .mshr_free_valid_i (free_valid),
       .mshr_free_idx_i   (free_idx),
       .mshr_free_gen_i   (free_gen),
@@ -128,6 +137,7 @@ module tb_pipe_replay;
 
   task automatic idle_inputs();
     alloc_valid  = 1'b0;
+    alloc_lost   = 1'b0;
     mp_upd_valid = 1'b0;
     mp_ready     = 1'b0;
     free_valid   = 1'b0;
@@ -186,6 +196,28 @@ module tb_pipe_replay;
     mp_upd_cond  = cond;
     mp_upd_wait  = WaitBits'(wait_idx);
     mp_upd_main  = 1'b1;
+  endtask
+
+  // Waits for the load pipe's result of a tag, lost or final
+  task automatic wait_lost(int tag, int limit);
+    for (int cycle = 0; cycle < limit; cycle++) begin
+      if (lp_upd_valid && lp_upd_lost && (lp_s2_tag == TagBits'(tag))) begin
+        step();
+        return;
+      end
+      step();
+    end
+    fail($sformatf("tag %0d did not lose a pass within %0d cycles", tag, limit));
+  endtask
+
+  task automatic wait_done(int tag, int limit);
+    for (int cycle = 0; cycle < limit; cycle++) begin
+      if (lp_upd_valid && lp_upd_done && (lp_s2_tag == TagBits'(tag))) begin
+        return;
+      end
+      step();
+    end
+    fail($sformatf("tag %0d not answered within %0d cycles", tag, limit));
   endtask
 
   initial begin
@@ -376,6 +408,112 @@ module tb_pipe_replay;
       fail("queue not empty after the same-word case");
     end
 
+    // A load whose first pass (its allocation) and first replayed pass both lose their bank
+    // becomes urgent. The main-pipe hold rises two cycles after that result, the load is offered
+    // one cycle later still, ahead of a waiting load whose offer the load pipe keeps refusing, and
+    // the hold falls two cycles after the result of a granted pass.
+    lp_log.delete();
+    lp_lose[13] = 2;
+    alloc_at(13, DZ_RQ_READY, 0, 1'b0, PaBits'(13) << 6);
+    alloc_lost = 1'b1;
+    step();
+    wait_lost(13, 6);
+    if (lp_hold) begin
+      fail("main-pipe hold raised one cycle after the lost pass");
+    end
+    if (lp_valid) begin
+      fail("urgent load offered one cycle after the lost pass");
+    end
+    alloc_at(14, DZ_RQ_READY, 0, 1'b0, PaBits'(14) << 6);
+    lp_refuse = 1'b1;
+    step();
+    if (!lp_hold) begin
+      fail("main-pipe hold not raised two cycles after the lost pass");
+    end
+    if (!lp_valid || (lp_tag != TagBits'(14)) || lp_urgent) begin
+      fail("waiting load not offered while the urgent load is not yet armed");
+    end
+    step();
+    if (!lp_valid || (lp_tag != TagBits'(13)) || !lp_urgent) begin
+      fail("armed urgent load not offered ahead of the waiting load");
+    end
+    step();
+    if (!lp_valid || (lp_tag != TagBits'(13)) || !lp_urgent) begin
+      fail("urgent load not offered again after a bubble");
+    end
+    lp_refuse = 1'b0;
+
+    // Its second urgent pass loses too. The hold stays up, so it is offered again, as urgent, as
+    // soon as it is ready.
+    wait_lost(13, 4);
+    if (!lp_hold) begin
+      fail("main-pipe hold dropped after a lost urgent pass");
+    end
+    if (!lp_valid || (lp_tag != TagBits'(13)) || !lp_urgent) begin
+      fail("urgent load not offered in the cycle after its lost pass");
+    end
+
+    // The third pass is granted and the hold ends two cycles after its result
+    wait_done(13, 6);
+    for (int cycle = 1; cycle <= 3; cycle++) begin
+      step();
+      if (lp_hold != (cycle < 2)) begin
+        fail($sformatf("main-pipe hold %0d cycles after the granted pass is %0b", cycle, lp_hold));
+      end
+    end
+    repeat (6) step();
+    // The waiting load goes in the cycle after the urgent load's first urgent pass
+    if ((lp_log.size() != 4) || (lp_log[0] != 13) || (lp_log[1] != 13) || (lp_log[2] != 14) ||
+        (lp_log[3] != 13)) begin
+      fail($sformatf("urgent case issued %p, expected tags 13, 13, 14, 13", lp_log));
+    end
+    if (!empty) begin
+      fail("queue not empty after the urgent case");
+    end
+
+    // A load whose allocation kept its bank is not urgent after one lost pass, only after the
+    // second in a row. A granted pass in between starts the count again.
+    lp_log.delete();
+    lp_lose[15] = 1;
+    alloc_at(15, DZ_RQ_READY, 0, 1'b0, PaBits'(15) << 6);
+    step();
+    wait_lost(15, 6);
+    for (int cycle = 0; cycle < 4; cycle++) begin
+      if (lp_hold || lp_urgent) begin
+        fail("load made urgent by its first lost pass");
+      end
+      step();
+    end
+    repeat (4) step();
+    if (!empty) begin
+      fail("queue not empty after the single lost pass");
+    end
+    lp_lose[9] = 2;
+    alloc_at(9, DZ_RQ_READY, 0, 1'b0, PaBits'(9) << 6);
+    step();
+    wait_lost(9, 6);
+    if (lp_hold || lp_urgent) begin
+      fail("load made urgent by its first lost replayed pass");
+    end
+    wait_lost(9, 6);
+    step();
+    if (!lp_hold) begin
+      fail("main-pipe hold not raised after the second lost pass in a row");
+    end
+    step();
+    if (!lp_valid || (lp_tag != TagBits'(9)) || !lp_urgent) begin
+      fail("load not offered as urgent after its second lost pass in a row");
+    end
+    wait_done(9, 6);
+    repeat (6) step();
+    if ((lp_log.size() != 5) || (lp_log[0] != 15) || (lp_log[1] != 15) || (lp_log[2] != 9) ||
+        (lp_log[3] != 9) || (lp_log[4] != 9)) begin
+      fail($sformatf("lost-pass case issued %p, expected tags 15, 15, 9, 9, 9", lp_log));
+    end
+    if (!empty) begin
+      fail("queue not empty after the lost-pass case");
+    end
+
     if (errors == 0) begin
       $display("PASS tb_pipe_replay");
     end else begin
@@ -385,20 +523,30 @@ module tb_pipe_replay;
     $finish;
   end
 
-  // Loads reissued to the load pipe finish there two cycles later
+  // Loads reissued to the load pipe finish there two cycles later, or lose their bank while the
+  // tag has losses left. A refused offer models a bubble of the core port.
   logic               lp_s1_valid = 1'b0;
   logic [IdxBits-1:0] lp_s1_idx;
+  logic [TagBits-1:0] lp_s1_tag;
   logic               lp_s2_valid = 1'b0;
   logic [IdxBits-1:0] lp_s2_idx;
+  logic [TagBits-1:0] lp_s2_tag;
+  logic               lp_refuse = 1'b0;
+  int                 lp_lose[int];
 
   always @(posedge clk) begin
+    if (lp_upd_valid && lp_upd_lost) begin
+      lp_lose[int'(lp_s2_tag)] = lp_lose[int'(lp_s2_tag)] - 1;
+    end
     lp_s2_valid <= lp_s1_valid;
     lp_s2_idx   <= lp_s1_idx;
+    lp_s2_tag   <= lp_s1_tag;
     lp_s1_valid <= lp_valid && lp_ready;
     lp_s1_idx   <= lp_idx;
+    lp_s1_tag   <= lp_tag;
   end
 
-  assign lp_ready = lp_valid;
+  assign lp_ready = lp_valid && !lp_refuse;
 
   // Tags taken by the load pipe, in order
   int lp_log[$];
@@ -412,7 +560,8 @@ module tb_pipe_replay;
   always_comb begin
     lp_upd_valid = lp_s2_valid;
     lp_upd_idx   = lp_s2_idx;
-    lp_upd_done  = 1'b1;
+    lp_upd_lost  = lp_s2_valid && lp_lose.exists(int'(lp_s2_tag)) && (lp_lose[int'(lp_s2_tag)] > 0);
+    lp_upd_done  = !lp_upd_lost;
   end
 
 endmodule

@@ -560,6 +560,12 @@ Every L1 build runs the ``top_*long_*`` tests, each of 20,000 core operations ac
 
 The plusarg ``+pf_en`` sets CTRL.PF_EN in every cache before the traffic of a ``random`` or ``long`` test, so the same mixes run with the prefetcher on (``top_b2_long_pf``).
 
+Four more plusargs of the ``random`` and ``long`` tests are off by default, and the runs without them are the same cycle for cycle:
+
+- ``+scrub_interval=N`` writes N to SCRUB_INTERVAL and sets CTRL.SCRUB_EN in every cache before the traffic. ``+scrub_rand`` does the same with an interval of 0 to 8 drawn per cache from the seed. A reset clears CTRL, so ``long_reset`` turns the scrubber on after its last reset only.
+- ``+load_burst=W`` adds load bursts to the mix with weight W, against about 100 for the other kinds. A burst loads one line of the pool and waits for the answer. It then drives two to eight NC and device loads over four ordering IDs, followed by 8 to 40 loads, seven in eight of them to that line and the others to any line of the pool, all in consecutive cycles. The NC and device reads therefore come back one after another while the load pipe answers hits and replays. Runs with bursts print how many NC and device reads had their last R beat in the cycle after another's.
+- ``+load_bound=N`` fails a run when a load taken by a cache is still unanswered N cycles later, and prints the oldest load it saw. The watchdog misses such a load while other requests make progress. The specification gives no such bound, so N is a margin over what the runs show, and a failure is a case to trace.
+
 Longer runs outside CI
 ----------------------
 
@@ -584,6 +590,72 @@ The long L1 runs left CI for the same reason. Every ``top_*long_*`` line of ``dv
 The seed sweep is kept in ``dv/tests/sweep.list``. It has one line for each long flavor at builds 0, 2, 4, 6 and 7, with prefetching off and again with ``+pf_en`` (``reset`` only off, because a reset clears PF_EN), at the suite's operation counts and with ``+max_cycles=1000000``. The ``errors`` lines run with R and B errors on. ``make sweep-l1 SEEDS=1:50`` runs every line with seeds 1 to 50, which is 50 seeds of each flavor at each build with prefetching off and 50 with it on. Each failing seed goes into ``tests.list`` as a ``known`` test with its line in ``known_issues.rst``, and a case file goes to the designer of the unit it points at.
 
 The ``sweep_short_`` lines of the same list run every flavor and setting again with fewer operations per core, 2,000 at build 0 and 4,000 at the other builds, so that a run takes a few seconds of CPU time and a sweep can cover many seeds. Their own seed is 3001, and ``make sweep-l1 SEEDS=3001:3010 TESTS='^sweep_short_b2_'`` runs ten seeds of every line of build 2. A failing seed of these lines keeps their operation count in ``tests.list``.
+
+The ``sweep_hang_`` lines hold scrubbing and load bursts against hangs, five per L1 build with the operation counts of the ``sweep_short_`` lines and ``+load_bound=5000``:
+
+.. list-table:: Scrub and load-burst lines
+   :header-rows: 1
+
+   * - Line
+     - Flavor and plusargs
+   * - ``scrub3``
+     - ``long_mix``, ``+scrub_interval=3``
+   * - ``scrub_rand``
+     - ``long_busy``, ``+scrub_rand``
+   * - ``burst``
+     - ``long_nc``, ``+load_burst=20``
+   * - ``burst_mix``
+     - ``long_mix``, ``+load_burst=10``
+   * - ``both_pf``
+     - ``long_phantom``, ``+load_burst=10 +scrub_rand +pf_en``
+
+The bound of 5,000 cycles is ten times the oldest load of the 30 runs without scrubbing below (440 cycles). Ten seeds of every line are run with::
+
+   DZ_VERILATOR_JOBS=1 python3 scripts/run_tests.py -j 3 -t 900 --lists sweep --seeds 1:10 -k '^sweep_hang_' -o build/sweep_hang
+
+A failing run is sorted by its log. The core port's assertion ``load response queue overflow`` marks the lost NC or device load response, and ``load not answered within 5000 cycles`` in a run with the scrubber on marks the unanswered load. On the RTL of 85f5e66 the 250 runs took 12 minutes of wall clock with ``-j 3`` (34 CPU-minutes with the builds), and 126 passed. Every failure was one of those two:
+
+.. list-table:: Failing runs of ten seeds on 85f5e66 (overflow, unanswered)
+   :header-rows: 1
+
+   * - Line
+     - Build 0
+     - Build 2
+     - Build 4
+     - Build 6
+     - Build 7
+   * - ``scrub3``
+     - 0, 5
+     - 0, 10
+     - 0, 9
+     - 0, 5
+     - 0, 9
+   * - ``scrub_rand``
+     - 0, 0
+     - 0, 1
+     - 0, 2
+     - 0, 4
+     - 0, 1
+   * - ``burst``
+     - 8, 0
+     - 7, 0
+     - 8, 0
+     - 10, 0
+     - 9, 0
+   * - ``burst_mix``
+     - 4, 0
+     - 7, 0
+     - 3, 0
+     - 7, 0
+     - 7, 0
+   * - ``both_pf``
+     - 1, 0
+     - 2, 0
+     - 0, 0
+     - 2, 0
+     - 3, 0
+
+Every unanswered load was a cacheable load of a cache scrubbing every 3 cycles. In the ``scrub_rand`` runs 8 of the 16 caches drawn with an interval of 3 hung, and none drawn with another interval did. Interval 2 can stall a cache for about one walk of the scrubber (sets times ways times the interval) before it goes on. ``run_top.sh 0 4 long_busy 24 +ops=2000 +scrub_interval=2`` passes, but cache 2 answers nothing and issues nothing on ACE from cycle 41,967 to 44,159 with two loads outstanding (0x104004, and an LR of 0x10c028), where the same seed without scrubbing has no load older than 537 cycles. In the ``burst`` and ``burst_mix`` runs that passed, 16% to 28% of the NC and device reads of a cache returned one cycle after another.
 
 .. list-table:: Seed sweep
    :header-rows: 1

@@ -1904,10 +1904,30 @@
       end
     endtask
 
+    // +scrub_interval=N turns the scrubber of every cache on with SCRUB_INTERVAL N before random
+    // traffic, and +scrub_rand does the same with an interval of 0 to 8 drawn per cache
+    task scrub_from_plusarg();
+      int interval;
+      bit chosen;
+      chosen = $value$plusargs("scrub_interval=%d", interval);
+      if (!chosen && !$test$plusargs("scrub_rand")) begin
+        return;
+      end
+      for (int c = 0; c < NumCaches; c++) begin
+        if (!chosen) begin
+          interval = $urandom_range(8);
+        end
+        apb_write(c, RegScrubInterval, 32'(interval));
+        set_ctrl_bits(c, CtrlScrubEn, 1'b1);
+        $display("RANDOM scrubber enabled in cache %0d with SCRUB_INTERVAL %0d", c, interval);
+      end
+    endtask
+
     task t_random(string flavor);
       make_pool(16, 4);
       u_ic.set_mode_random();
       pf_enable_from_plusarg();
+      scrub_from_plusarg();
       case (flavor)
         "stores": begin
           mix.load = 25;
@@ -1983,6 +2003,7 @@
                flavor, pool.size(), hot_lines, hot_pct, u_ic.ready_pct);
       $display("RANDOM %s: ACE gaps %0d%%, core gaps %0d%%", flavor, u_ic.gap_pct, mix.gap_pct);
       pf_enable_from_plusarg();
+      scrub_from_plusarg();
       random_traffic(ops);
       u_ic.set_phantom(0);
       u_ic.set_error_rates(0, 0);
@@ -2025,6 +2046,8 @@
         release_reset();
         wait_ready();
       end
+      // a reset clears CTRL, so the scrubber is turned on for the last round only
+      scrub_from_plusarg();
       random_traffic(ops);
       final_check();
     endtask

@@ -33,6 +33,13 @@
   longint   fill_hold_installs;  // MakeUnique installs of cache 0 issued during that hold
   bit       fill_hold_log_on;
   longint   fill_hold_log[$];  // cycles of that hold while the log is on
+  int       load_bound;        // +load_bound: cycles a taken load may wait for its answer
+  longint   load_age_worst;    // oldest outstanding load seen by that check
+  bit       load_bound_hit;
+  string    load_age_worst_name;
+  addr_t    burst_lines[MaxCores][$];  // NC and device lines of the load bursts
+  longint   nc_r_last[MaxCores];    // last R beats of NC and device reads
+  longint   nc_r_paired[MaxCores];  // of which right after another one
 
   // Operation mix of the random generator, in relative weights
   typedef struct {
@@ -43,6 +50,7 @@
     int cbo;
     int zero;
     int fence;
+    int burst;
     int nc;
     int gap_pct;
   } mix_t;
@@ -331,6 +339,19 @@
         $display("core %0d: %0d loads, %0d store-channel requests", c, ports[c].ld_count,
                  ports[c].st_count);
       end
+      if (mix.burst > 0) begin
+        for (int c = 0; c < active; c++) begin
+          $display("LOAD BURST cache %0d: %0d NC and device reads, %0d of them %s", c,
+                   nc_r_last[c], nc_r_paired[c], "one cycle after another");
+        end
+      end
+      if (load_bound > 0) begin
+        $display("LOAD BOUND oldest outstanding load seen %0d cycles, bound %0d", load_age_worst,
+                 load_bound);
+        if (load_age_worst > 0) begin
+          $display("LOAD BOUND oldest was %s", load_age_worst_name);
+        end
+      end
       if (errors == 0) begin
         $display("PASS %s build %0d seed %0d (%0d cycles)", test_name, Build, seed, cycle);
       end else begin
@@ -366,7 +387,8 @@
 
     task random_core(int c, int n);
       int total;
-      total = mix.load + mix.store + mix.amo + mix.lrsc + mix.cbo + mix.zero + mix.fence + mix.nc;
+      total = mix.load + mix.store + mix.amo + mix.lrsc + mix.cbo + mix.zero + mix.fence +
+              mix.burst + mix.nc;
       for (int k = 0; k < n; k++) begin
         int pick;
         int size;
@@ -424,6 +446,11 @@
           void'(st(c, DZ_ST_FENCE, '0));
           continue;
         end
+        pick -= mix.fence;
+        if (pick < mix.burst) begin
+          load_burst(c);
+          continue;
+        end
         // NC and device accesses to this core's own region
         a = nc_pool[c][$urandom_range(nc_pool[c].size() - 1)];
         size = $urandom_range(3);
@@ -442,6 +469,66 @@
         endcase
       end
       wait_idle(c);
+    endtask
+
+    // NC and device lines of one core's region with different ordering IDs, so their reads
+    // can return in any order and back to back
+    function void make_burst_lines(int c);
+      int lines;
+      lines = (OrderIds < 4) ? OrderIds : 4;
+      for (int k = 0; k < lines; k++) begin
+        for (int kind = 0; kind < 2; kind++) begin
+          addr_t line;
+          line = ((kind == 0) ? NcBase : DevBase) + addr_t'(c * 4096 + k * LineBytes);
+          if (!model.known(line)) begin
+            init_line(line, 1'b1);
+          end
+          burst_lines[c].push_back(line);
+        end
+      end
+    endfunction
+
+    // Loads in consecutive cycles: two to eight NC and device loads, then a stream of hits to
+    // one resident line, with a few loads that are likely to miss and replay, while the NC and
+    // device reads come back
+    task load_burst(int c);
+      addr_t hit_line;
+      dz_tb_txn first;
+      dz_tb_txn last;
+      int uncached;
+      int stream;
+      if (burst_lines[c].size() == 0) begin
+        make_burst_lines(c);
+      end
+      // a line of the spread part of the pool, where it is less likely to be evicted
+      if (hot_lines > 0 && hot_lines < pool.size()) begin
+        hit_line = pool[hot_lines + $urandom_range(pool.size() - hot_lines - 1)];
+      end else begin
+        hit_line = pool[$urandom_range(pool.size() - 1)];
+      end
+      first = ld(c, hit_line);
+      wait_done(first);
+      uncached = 2 + $urandom_range(6);
+      stream = 8 + $urandom_range(32);
+      ports[c].valid_gap_pct = 0;
+      for (int k = 0; k < uncached + stream; k++) begin
+        int size;
+        addr_t a;
+        size = random_size();
+        if (k < uncached) begin
+          a = burst_lines[c][$urandom_range(burst_lines[c].size() - 1)];
+        end else if ($urandom_range(7) != 0) begin
+          a = hit_line;
+        end else begin
+          a = random_addr(0) & ~addr_t'(LineBytes - 1);
+        end
+        a += addr_t'(($urandom_range(LineBytes - 1) >> size) << size);
+        last = ld(c, a, size);
+      end
+      while (!last.issued && !last.dropped) begin
+        @(posedge clk);
+      end
+      ports[c].valid_gap_pct = mix.gap_pct;
     endtask
 
     task random_traffic(int n);
@@ -467,6 +554,9 @@
       mix.fence = 3;
       mix.nc = 6;
       mix.gap_pct = 20;
+      // +load_burst=W adds bursts of loads to the random mix with weight W (of about 100)
+      mix.burst = 0;
+      void'($value$plusargs("load_burst=%d", mix.burst));
     endfunction
 
     `include "dz_tb_directed.svh"
@@ -601,6 +691,63 @@
     end
   end
 
+  // NC AND DEVICE READS BACK TO BACK
+  // Their IDs have the top bit set, and the all-ones ID belongs to CMO broadcasts and DVM
+  localparam int unsigned AceIdBits = Cfg.ace_id_bits;
+  longint nc_r_cycle[MaxCores];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int c = 0; c < NumCaches; c++) begin
+        nc_r_cycle[c] = -2;
+      end
+    end else begin
+      for (int c = 0; c < NumCaches; c++) begin
+        if (ace_rsp[c].r_valid && ace_req[c].r_ready && ace_rsp[c].r.last &&
+            ace_rsp[c].r.id[AceIdBits-1] && !(&ace_rsp[c].r.id)) begin
+          nc_r_last[c]++;
+          if (nc_r_cycle[c] == longint'(cycle) - 1) begin
+            nc_r_paired[c]++;
+          end
+          nc_r_cycle[c] = longint'(cycle);
+        end
+      end
+    end
+  end
+
+  // LOAD BOUND
+  // With +load_bound=N every load taken by a cache must be answered within N cycles.
+  // Checked every 16 cycles, so a late load is reported up to 15 cycles after its bound.
+  always @(posedge clk) begin
+    if (load_bound > 0 && rst_n && cycle % 16 == 0 && !load_bound_hit) begin
+      for (int c = 0; c < NumCaches; c++) begin
+        if (ports[c] == null) continue;
+        foreach (ports[c].inflight[k]) begin
+          dz_tb_txn t;
+          longint age;
+          t = ports[c].inflight[k];
+          if (!t.is_ld) continue;
+          age = longint'(cycle) - t.issue_cycle;
+          if (age > load_age_worst) begin
+            load_age_worst = age;
+            load_age_worst_name = $sformatf("%s, taken in cycle %0d", t.name(), t.issue_cycle);
+          end
+          if (age > load_bound && !load_bound_hit) begin
+            load_bound_hit = 1;
+            fail($sformatf("load not answered within %0d cycles: %s, taken in cycle %0d",
+                           load_bound, t.name(), t.issue_cycle));
+            for (int d = 0; d < NumCaches; d++) begin
+              $display("  core %0d: %0d queued loads, %0d queued stores, %0d outstanding", d,
+                       ports[d].ld_q.size(), ports[d].st_q.size(), ports[d].outstanding);
+              ports[d].show();
+            end
+            prog.finish_test();
+          end
+        end
+      end
+    end
+  end
+
   // Whole-run bound
   initial begin
     int limit;
@@ -629,6 +776,10 @@
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("cores=%d", active));
     void'($value$plusargs("ops=%d", ops));
+    load_bound = 0;
+    load_age_worst = 0;
+    load_bound_hit = 0;
+    void'($value$plusargs("load_bound=%d", load_bound));
     // longer runs outside CI
     begin
       int scale;

@@ -591,7 +591,7 @@ The seed sweep is kept in ``dv/tests/sweep.list``. It has one line for each long
 
 The ``sweep_short_`` lines of the same list run every flavor and setting again with fewer operations per core, 2,000 at build 0 and 4,000 at the other builds, so that a run takes a few seconds of CPU time and a sweep can cover many seeds. Their own seed is 3001, and ``make sweep-l1 SEEDS=3001:3010 TESTS='^sweep_short_b2_'`` runs ten seeds of every line of build 2. A failing seed of these lines keeps their operation count in ``tests.list``.
 
-The ``sweep_hang_`` lines hold scrubbing and load bursts against hangs, five per L1 build with the operation counts of the ``sweep_short_`` lines and ``+load_bound=5000``:
+The ``sweep_hang_`` lines hold scrubbing and load bursts against hangs, ten per L1 build with the operation counts of the ``sweep_short_`` lines and ``+load_bound=5000``:
 
 .. list-table:: Scrub and load-burst lines
    :header-rows: 1
@@ -608,12 +608,16 @@ The ``sweep_hang_`` lines hold scrubbing and load bursts against hangs, five per
      - ``long_mix``, ``+load_burst=10``
    * - ``both_pf``
      - ``long_phantom``, ``+load_burst=10 +scrub_rand +pf_en``
+   * - ``scrub_errors``, ``scrub_cbo``, ``scrub_atomics``, ``scrub_reset``
+     - ``long_errors``, ``long_cbo``, ``long_atomics`` and ``long_reset``, ``+scrub_rand``
+   * - ``burst_errors``
+     - ``long_errors``, ``+load_burst=15``
 
-The bound of 5,000 cycles is ten times the oldest load of the 30 runs without scrubbing below (440 cycles). Ten seeds of every line are run with::
+The bound of 5,000 cycles is ten times the oldest load of the 30 passing ``burst`` and ``burst_mix`` runs below, which have no scrubbing (440 cycles). Ten seeds of every line are run with::
 
    DZ_VERILATOR_JOBS=1 python3 scripts/run_tests.py -j 3 -t 900 --lists sweep --seeds 1:10 -k '^sweep_hang_' -o build/sweep_hang
 
-A failing run is sorted by its log. The core port's assertion ``load response queue overflow`` marks the lost NC or device load response, and ``load not answered within 5000 cycles`` in a run with the scrubber on marks the unanswered load. On the RTL of 85f5e66 the 250 runs took 12 minutes of wall clock with ``-j 3`` (34 CPU-minutes with the builds), and 126 passed. Every failure was one of those two:
+The first five lines were run with seeds 1 to 10 and the other five with seeds 101 to 104 (``--seeds 101:104``). A failing run is sorted by its log. The core port's assertion ``load response queue overflow`` marks the lost NC or device load response, and ``load not answered within 5000 cycles`` in a run with the scrubber on marks the unanswered load. On the RTL of 85f5e66 the 250 runs of the first five lines took 12 minutes of wall clock with ``-j 3`` (34 CPU-minutes with the builds), and 126 passed. Every failure was one of those two:
 
 .. list-table:: Failing runs of ten seeds on 85f5e66 (overflow, unanswered)
    :header-rows: 1
@@ -655,7 +659,9 @@ A failing run is sorted by its log. The core port's assertion ``load response qu
      - 2, 0
      - 3, 0
 
-Every unanswered load was a cacheable load of a cache scrubbing every 3 cycles. In the ``scrub_rand`` runs 8 of the 16 caches drawn with an interval of 3 hung, and none drawn with another interval did. Interval 2 can stall a cache for about one walk of the scrubber (sets times ways times the interval) before it goes on. ``run_top.sh 0 4 long_busy 24 +ops=2000 +scrub_interval=2`` passes, but cache 2 answers nothing and issues nothing on ACE from cycle 41,967 to 44,159 with two loads outstanding (0x104004, and an LR of 0x10c028), where the same seed without scrubbing has no load older than 537 cycles. In the ``burst`` and ``burst_mix`` runs that passed, 16% to 28% of the NC and device reads of a cache returned one cycle after another.
+The 100 runs of the other five lines on the same RTL gave 66 passes, 16 overflows (all 20 ``burst_errors`` runs but four) and 18 unanswered loads (``scrub_atomics`` 7, ``scrub_cbo`` 6, ``scrub_reset`` 3 and ``scrub_errors`` 2 of their 20 runs each), and nothing else.
+
+Every unanswered load was a cacheable load of a cache scrubbing every 3 cycles. In the ``scrub_rand`` runs 8 of the 16 caches drawn with an interval of 3 hung, and none drawn with another interval did. In two runs at build 0 interval 2 stalled a cache for 1,860 and 2,192 cycles, about one walk of the scrubber (256 sets times 4 ways times 2 cycles), before it went on. ``run_top.sh 0 4 long_busy 24 +ops=2000 +scrub_interval=2`` passes, but cache 2 answers nothing and issues nothing on ACE from cycle 41,967 to 44,159 with two loads outstanding (0x104004, and an LR of 0x10c028), where the same seed without scrubbing has no load older than 537 cycles. In the ``burst`` and ``burst_mix`` runs that passed, 16% to 28% of the NC and device reads of a cache returned one cycle after another.
 
 .. list-table:: Seed sweep
    :header-rows: 1

@@ -25,10 +25,6 @@ The L2 holds a DVM Complete until the CR handshake of its Sync and keeps at most
      - the directed test of design-review finding A4 (Main-pipe data reads review) at build 2. Its stream of bank-0 loads, scrubs and one-byte stores does not keep bank 0's two-entry write queue full at this build, so the fill-write hold is never reached (0 cycles at seed 248) and the test fails on its check that the case was reached. The store-merge buffer has two entries here, and the store channel takes no request while a CBO_ZERO waits for its MakeUnique, which thins the stream around the fill. An earlier form of the test (whole-line stores only, untimed, 24 rounds) reached 7 cycles of hold at this build but issued no MakeUnique. The same test passes at build 0 (``top_m_zero_fill_hold``)
    * - ``top_rule_repair_full``, ``top_b2_rule_repair_full``
      - the directed test of a load whose repair finds the repair queue full. Every way of 8 sets (4 at build 2) holds a clean line with an uncorrectable word, core 0 loads them back to back and stores into uncorrectable words of other clean lines. In the last runs (seeds 79 and 279) the queue held four repairs for 0 to 3 cycles per round and no repair was posted in those cycles, so the reserved place was never used, and the test fails on its check that the case was reached. Every load was answered without an error (worst 115 cycles at build 0 and 83 at build 2). We think the case is hard to reach from the ports because a repair in main-pipe stages 1 and 2 takes the load pipe's tag port and every data bank, so the loads that would post are replayed instead, and the main pipe takes a queued repair ahead of every store drain. This was not confirmed. The reserved place is checked by the unit test ``data_scrub_*``
-   * - ``top_hang_scrub3``, ``top_b2_hang_scrub3``
-     - a cacheable load is never answered while the scrubber runs with SCRUB_INTERVAL 3. At build 0 (seed 1) a load of core 2 to 0x100012, taken in cycle 38,990, is still unanswered 5,000 cycles later, and at build 2 (seed 3) a load of core 1 to 0x108070, taken in cycle 166. The ``sweep_hang_`` lines of the sweep list fail on it at every L1 build (verification notes, Longer runs outside CI)
-   * - ``top_hang_load_burst``, ``top_b6_hang_load_burst``
-     - NC and device load responses that arrive in consecutive cycles while the load pipe answers hits and replays overflow the core port's load response queue, so a response is lost, and the queue's assertion fires (build 0 seed 2 in cache 3 at cycle 2,612, build 6 seed 1 in cache 0 at cycle 170). The ``burst`` lines of the sweep list fail on it at every L1 build
    * - ``l2tb_snoop_busy_b1``
      - the 32-cycle busy target is a miss after three attempts at it: the snoop path redesign (37 cycles, the best figure of a main line, on 0de5765) and two changes of the busy arbitration (28 and 33 cycles) whose reviews found lost stores and deadlocks, so they never reached the main line (design review, L2 snoops under load and its second review). The one-probe-job rule, which closes a stale grant and a deadlock, costs more. Under saturating inner-port traffic the worst CR over seeds 13 to 17 now comes 50 cycles after AC (seed 14). Seeds 13 to 17 give 34, 50, 39, 40 and 40 cycles, so no seed meets the target. The idle phase of the same runs gives 13, 11, 10, 12 and 10 cycles against 8, while ``l2tb_snoop_idle_b1`` and ``l2tb_r10_snoop_probe_b1`` still measure 8. Measured from the ``tests.list`` lines of these seeds in ``make test`` on the RTL of fb7b80b, where the eviction buffer offers a write to AW only in its go cycles and after earlier writes have sent their W beats. On the RTL of 1dacb73 the same lines gave 48, 50, 39, 31 and 38 (busy) and 12, 11, 10, 10 and 11 (idle). Before the one-job rule the same seeds gave 33, 33, 37, 29 and 30 (busy) and 11 at seed 13 (idle). The rule costs latency where it refuses an early job: such a snoop probes from its own stage 3, and a snoop behind an open job or an older snoop of its line waits for it and is retried through the snoop queue with its retry delay. The worst snoops of these runs have not been traced. A first build of the rule that also held acquires behind every unanswered snoop of their line gave 33, 38, 96, 34 and 35, and hung ``l2tb_evict_hold_b1``, so acquires now wait only behind a snoop that parked on a job. The L2 keeps one CD line buffer per AC slot, because with three, as in the L1, the figure was 82 cycles. Builds 3 and 5 have no target, and on 1dacb73 seeds 13 to 17 gave 45, 35, 39, 75 and 82 cycles at build 3 and 52, 61, 55, 54 and 58 at build 5 (busy), from the ``tests.list`` lines of these seeds
    * - ``l2tb_stress_ecc_reset_b1_s1204``

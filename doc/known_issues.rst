@@ -97,7 +97,7 @@ Not built or not measured
 - ECC at the top level: errors are injected by a testbench backdoor into the behavioral SRAM models (see the verification notes). The random ECC tests cannot tell which injected flips a hit consumed, so they check that no error is returned as good data and count the reports per set, not per flip.
 - Main-pipe data read from claims (design review, Main-pipe data reads review): the main pipe reads data in stage 2 in every way of the banks it claims, with the claim, enable and set taken from registered state, and picks the way in stage 3. A store drain claims every bank only with its victim flag, and a replayed load that waits for a way claims none (A3), tag states that depend on the data check are written in stage 4 (A2), and MakeUnique installs are held by the fill-write hold (A4). At build 0 ``top_ldst_rate`` measures 1.00 loads and 1.00 stores per cycle, ``top_ldst_copy_loop`` and ``top_ldst_copy_stride`` 1.00 and 1.00 each, and ``top_stream`` 90%. Each claimed bank reads every way, up to four times the main-pipe read energy at the L1 default, which is not measured. A CBO_ZERO that retried for a way claimed every bank on each pass. It now has the skip flag of replayed loads, so after a pass that found no way it claims no bank until a pass meets a usable victim.
 - Timing: the whole-L1 ``make synth SYNTH_TOP=dz_l1_build SYNTH_BUILD=0`` run on 28d8e6d, the first with the stage-2 data read from claims, meets 2.5 ns at the slow corner without wires, worst setup slack +256.0 ps as synthesized and after the resizer pass, no failing endpoint, hold +22.7 ps at the fast corner with an ideal clock (Timing and layout, Whole L1 with the data read from claims). The run on 0de5765, before the change, failed by -233.6 ps (-62.3 ps after the resizer) on the path from the main tag RAM to the data macros' address pins, which is gone. The worst path is now the stage-3 data check into the store-merge buffer's free count, 6 ps over the 250 ps we hold back for wires. The same target on 23fbc98 (with the ACE change below, since taken out, nothing on this path) gives +241.2 ps for it, 9 ps under that margin, and +314.9 ps on b572160, so the margin of this path depends on how synthesis maps it. It runs from the stage-3 way select through the main-pipe word select and decode (about 1,050 ps) and the stage-3 cancel (about 440 ps) into the buffer's count of free entries (about 640 ps). Counting a drain's free from the planned command, as the MSHR file does, would take the decode off it, and this has not been done. The whole L1 has not been placed, and the L2 default has not been synthesized on this RTL (Synthesis below).
-- Placement timing (missed after two attempts at each path, listed with its best figure; ``make pnr PNR_STAGE=gp``, one unit at a time on 0503a70, estimated wires, before timing repair): the load pipe (+237.4 ps) and the ACE master (+217.2 ps) met 2.5 ns with less than the 250 ps we keep at this stage, both on combinational paths from an input port to an output port: the load pipe's stage-2 tag compare into the replay-queue update, and the ACE master's compare of request and RACK lines into every channel ready. Neither path is cut. A change that held a request whose line owes its RACK in the ACE master's AR or AW register with the valid low (b26bbc2) moved the unit's synthesis without wires from +430.9 to +661.8 ps (Timing and layout, Port-to-port paths of the load pipe and the ACE master) and was taken out again after its review (design review, ACE master RACK hold review): a held write lets the next dirty victim commit behind it, so snoops of that victim wait past the 32-cycle CR bound, and a held upgrade or uncached read blocks every later read of its channel. A change that registered every stage-2 outcome in stage 3 (b572160, +469.7 to +917.7 ps in unit synthesis) was taken out again (2c38490), because ``top_b4_long_mix_short`` (build 4, seed 4001) hangs with it: two loads of line 0x102000 (cycles 42,360 and 42,372) and a CBO_ZERO of the same line (cycle 42,369) of core 1 wait until the watchdog stops the run at cycle 62,424, where the test passes in 44,779 cycles without the change. Its cause was not found, and the loads' order against a pending CBO_ZERO, which the change moved by a cycle, is the first place to look. The same change first hung ``feat_ecc_scrub``, because a replayed load then read every four cycles, the test's scrub interval, and a scrub took its tag port (scrub stage 1) or data bank (stage 2) on every pass. b572160 held the timed scrub for two cycles after a lost bank, which cured that hang. The first attempt at both changes (a9e320d and 17a3729, reverted) also returned stale data in ``top_b2_long_mix`` and ``top_b2_long_errors_s22005``. These pass on b572160 and with the ACE change alone, but the cause of the stale data was never found. With the ACE change alone, the ``_short`` tests of builds 0, 2 and 4 passed. The replay queue, store-merge buffer, main pipe and the L2 main pipe were not placed on this RTL, and no unit has been routed.
+- Placement timing (missed after two attempts, listed with its best figure; ``make pnr PNR_STAGE=gp``, estimated wires, before timing repair): the ACE master meets 2.5 ns by +217.2 ps on 0503a70, under the 250 ps we keep at this stage, on a combinational path from the RACK-queue line compare to every channel ready. A change that cut it and one that cut the load pipe's tag-compare path were built and taken out again, the first after its review and the second after a hang (Timing and layout, Port-to-port paths of the load pipe and the ACE master). The load pipe meets the margin on 6590696 (+314.1 ps), but its stage-2 tag compare still reaches the replay-queue update without a register. The replay queue, main pipe and L2 main pipe have not been placed.
 - Snoop line buffers: each AC slot of the L1 and the L2 has its own CD line buffer, because a parked L1 answer with data keeps its buffer until the B of the write it waits for (design review, L1 snoops at a write in flight, F5). At the L1 default that is eight buffers instead of the three of earlier RTL, about 2,560 more flip-flops. The snoop unit routed with them at 31,148 cells, up from 14,204 with three buffers, and meets timing (Timing and layout, Layout). An SC that succeeded without its reservation was once seen with three buffers in ``top_rand_c2`` (seed 102) and its cause was never found. It was not seen again in that test, 15 more seeds of the two-core random test and 6 of the four-core atomics test.
 - Synthesis (missed after two attempts, listed with its best figure): the L2 default build fails 2.5 ns before placement. On 9a83027 it failed by -2,810.9 ps at WC, mostly on the unbuffered reset-sweep net to the tag macros, which the tag and PLRU arrays now register beside their RAMs. On 28d8e6d (``make synth SYNTH_TOP=dz_l2_build SYNTH_BUILD=1``, Timing and layout, With the reset sweep and the snoop answer registered) it fails by -2,407.5 ps as synthesized and -485.2 ps after the resizer pass, with 2,155 failing endpoints, hold +30.8 ps. The worst path runs from the tag RAM through the tag check, the 8-way compare, the PLRU tree and the stage-2 decision into the stage-3 registers of the L2 main pipe in one cycle. The stage-3 valid bit reaches the write data and address of all 144 tag and PLRU macros unregistered (-391.8 ps), and an MSHR phase bit still reaches the probe table's answer data through the install arbiter and the main-pipe arbitration (-46.6 ps). The fix is the one the L1 main pipe took: take the data and victim decisions that need the compare off the RAM read's cycle, and register the tag write enable per macro. It is not built.
 - Gate-level test: ``make netlist`` runs ``top_ld_miss_hit`` on the synthesized L1 default netlist in Verilator, and on 0de5765 that build was stopped twice by a lack of memory on the shared machine (2.7 GB reached while reading the netlist), so the check has not run and counts as failed. The reset check from X in Icarus Verilog passed on the same netlist (Verification, Gate-level checks).

@@ -87,7 +87,7 @@ Every figure below was printed by the make target in its row, at the default bui
 | mutant rows killed, or proved equivalent with at most two waived | all 30 | 29 killed by their tests, row 11 proved equivalent and waived, on commit e5fa117 | `make mutants`, `make formal` (`equiv.row11`) |
 | SymbiYosys tasks decided | every task | 22 of 22 passed on commit e5fa117, one of them bounded (`snoop.bmc_s3l2`, depth 13 cycles) | `make formal` |
 
-The missed figures are in `doc/known_issues.rst`. With `rst_ni` of each unit timed as a synchronous input and recovery and removal checked after route, six units meet 2.5 ns at both corners after detailed route, with no router DRC violation and no unrouted net (`make pnr`, `doc/timing.rst`): the L1 tag array (setup +414.8 ps at WC, hold +30.6 ps, recovery +1,808.8 ps, removal +67.3 ps, flow of 44a2a71), the MSHR file (+187.6 / +22.6 / +1,609.1 / +63.8 ps, flow of a0fe45a), the ACE master at the L1 default (+206.3 / +21.5 / +1,642.8 / +62.3 ps, flow of a0fe45a), the eviction buffer (+343.6 / +33.7 / +1,617.7 / +72.6 ps, flow of 4d14a9a), the snoop unit (+690.0 / +32.9 / +1,540.4 / +69.5 ps, flow of 4d14a9a) and the store-merge buffer (+24.0 / +29.3 / +1,047.7 / +70.6 ps, flow of a20feb9, with the flow's 50 ps repair margin). Global placement (`make pnr PNR_STAGE=gp`, wires estimated from the placement, before timing repair) has been run unit by unit at the L1 default for the bank write queue (+1,003.3 ps), snoop unit (+797.2 ps), tag array (+503.2 ps), eviction buffer (+374.8 ps), MSHR file (+314.2 ps), load pipe (+237.4 ps) and ACE master (+217.2 ps), the last two under the 250 ps margin we keep at that stage. The main pipe, replay queue and L2 main pipe have not been placed (`doc/timing.rst`).
+The missed figures are in `doc/known_issues.rst`. With `rst_ni` of each unit timed as a synchronous input and recovery and removal checked after route, six units meet 2.5 ns at both corners after detailed route, with no router DRC violation and no unrouted net (`make pnr`, `doc/timing.rst`): the L1 tag array (setup +414.8 ps at WC, hold +30.6 ps, recovery +1,808.8 ps, removal +67.3 ps, flow of 44a2a71), the MSHR file (+187.6 / +22.6 / +1,609.1 / +63.8 ps, flow of a0fe45a), the ACE master at the L1 default (+206.3 / +21.5 / +1,642.8 / +62.3 ps, flow of a0fe45a), the eviction buffer (+343.6 / +33.7 / +1,617.7 / +72.6 ps, flow of 4d14a9a), the snoop unit (+690.0 / +32.9 / +1,540.4 / +69.5 ps, flow of 4d14a9a) and the store-merge buffer (+24.0 / +29.3 / +1,047.7 / +70.6 ps, flow of a20feb9, with the flow's 50 ps repair margin). Global placement (`make pnr PNR_STAGE=gp`, wires estimated from the placement, before timing repair) has been run unit by unit at the L1 default for the snoop unit (+797.2 ps), tag array (+503.2 ps), eviction buffer (+374.8 ps), bank write queue (+367.1 ps), MSHR file (+314.2 ps), load pipe (+314.1 ps) and ACE master (+217.2 ps), the last under the 250 ps margin we keep at that stage. The bank write queue and the load pipe were placed on 6590696, the present RTL of both, and the others on older RTL (`doc/timing.rst`). The main pipe, replay queue and L2 main pipe have not been placed (`doc/timing.rst`).
 
 ## Build and test
 

@@ -669,6 +669,8 @@ The 100 runs of the other five lines on the same RTL gave 66 passes, 16 overflow
 
 Every unanswered load was a cacheable load of a cache scrubbing every 3 cycles. In the ``scrub_rand`` runs 8 of the 16 caches drawn with an interval of 3 hung, and none drawn with another interval did. In two runs at build 0 interval 2 stalled a cache for 1,860 and 2,192 cycles, about one walk of the scrubber (256 sets times 4 ways times 2 cycles), before it went on. ``run_top.sh 0 4 long_busy 24 +ops=2000 +scrub_interval=2`` passes, but cache 2 answers nothing and issues nothing on ACE from cycle 41,967 to 44,159 with two loads outstanding (0x104004, and an LR of 0x10c028), where the same seed without scrubbing has no load older than 537 cycles. In the ``burst`` and ``burst_mix`` runs that passed, 16% to 28% of the NC and device reads of a cache returned one cycle after another.
 
+On the RTL of a469f58, with the response queue of five entries and the precedence of urgent loads, all 350 runs of the same lines and seeds pass. With ``+load_bound=1500`` the two build-0 runs that had stalled at interval 2 (``long_busy`` seed 24 with ``+scrub_interval=2``, seed 10 with ``+scrub_rand``) pass with no load older than 537 and 699 cycles.
+
 .. list-table:: Seed sweep
    :header-rows: 1
 
@@ -822,6 +824,11 @@ Every unanswered load was a cacheable load of a cache scrubbing every 3 cycles. 
      - every ``sweep_`` line at full length, seeds 3301 to 3313
      - 194 of 195
      - ``python3 scripts/run_tests.py -j 2 --lists dv/tests/sweep.list --seeds 3301:3313 -k '^sweep_b0_'``
+   * - 0, 2, 4, 6, 7
+     - a469f58
+     - every ``sweep_short_`` line, seeds 3401 to 3404
+     - 300 of 300
+     - ``python3 scripts/run_tests.py -j 4 --lists sweep --seeds 3401:3404 -k '^sweep_short_'``
 
 The first two rows are 24 runs at build 0, 23 passed, between 1 and 3 seeds per flavor and setting instead of the 10 we aimed at. The cbo flavor with prefetching on was started with seeds 1 and 2 and stopped unfinished, so it is not counted. Builds 2, 4, 6 and 7 were not swept then. Their testbench builds did not finish while the shared machine ran at a load of 50 to 75 on 8 cores with under 1 GB of memory free, where the build-0 testbench took 45 minutes of wall clock and one long run of build 0 took 1.5 to 18 minutes.
 

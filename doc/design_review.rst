@@ -354,7 +354,7 @@ The plan for the stage-2 data read from claims was written down and reviewed aga
      - A fill word waits at a full bank queue, stage 0 holds the claiming sources after 8 cycles, and a burst of MakeUnique installs, which claim nothing but push one word into every queue, takes every entry the queue frees.
      - medium, bound
      - Already in the RTL: while the fill-write hold is on, stage 0 holds a fill install whose MSHR asked for MakeUnique (full-line store or CBO_ZERO), as the specification states. Installs that write no data still enter
-     - the data array's assertion that a fill write waits at most 18 cycles, in every simulation. ``top_m_zero_fill_hold`` reaches the hold at build 0 (9 cycles) and no MakeUnique install enters during it, but none was waiting then, so the hold of an install is not shown. ``top_b2_m_zero_fill_hold`` does not reach the hold and is listed as a known issue
+     - the data array's assertion that a fill write waits at most 18 cycles, in every simulation. ``top_m_zero_fill_hold`` and ``top_b2_m_zero_fill_hold`` reach the hold (44 cycles at build 0, 19 at build 2) and no MakeUnique install enters during it, but none was waiting then, so the hold of an install is not shown
 
 The review's questions, where the RTL settles them:
 

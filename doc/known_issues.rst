@@ -21,8 +21,6 @@ The L2 holds a DVM Complete until the CR handshake of its Sync and keeps at most
 
    * - Test
      - Reason
-   * - ``top_b2_m_zero_fill_hold``
-     - the directed test of design-review finding A4 (Main-pipe data reads review) at build 2. Its stream of bank-0 loads, scrubs and one-byte stores does not keep bank 0's two-entry write queue full at this build, so the fill-write hold is never reached (0 cycles at seed 248) and the test fails on its check that the case was reached. The store-merge buffer has two entries here, and the store channel takes no request while a CBO_ZERO waits for its MakeUnique, which thins the stream around the fill. An earlier form of the test (whole-line stores only, untimed, 24 rounds) reached 7 cycles of hold at this build but issued no MakeUnique. The same test passes at build 0 (``top_m_zero_fill_hold``)
    * - ``top_rule_repair_full``, ``top_b2_rule_repair_full``
      - the directed test of a load whose repair finds the repair queue full. Every way of 8 sets (4 at build 2) holds a clean line with an uncorrectable word, core 0 loads them back to back and stores into uncorrectable words of other clean lines. In the last runs (seeds 79 and 279) the queue held four repairs for 0 to 3 cycles per round and no repair was posted in those cycles, so the reserved place was never used, and the test fails on its check that the case was reached. Every load was answered without an error (worst 115 cycles at build 0 and 83 at build 2). We think the case is hard to reach from the ports because a repair in main-pipe stages 1 and 2 takes the load pipe's tag port and every data bank, so the loads that would post are replayed instead, and the main pipe takes a queued repair ahead of every store drain. This was not confirmed. The reserved place is checked by the unit test ``data_scrub_*``
    * - ``top_hang_scrub3``, ``top_b2_hang_scrub3``
@@ -70,7 +68,7 @@ Not built or not measured
 - L2 seed sweep: the 50 seeds of every flavor at builds 1, 3 and 5 in ``dv/l2tb/sweep.list`` have not all been run. With the per-Sync sink 37 seeds ran at build 1, 15 at build 3 and 24 at build 5, and their failures are listed above (verification notes, Runs with one Sync pulse per Sync). The flavors with double-bit flips end on the repair that never ends in most seeds, so they add little until it is fixed.
 - L2 changes taken back in. The L2 fixes for CBO broadcast errors, CBO reads of lines with uncorrectable words, poisoned lines probed before their CBO is answered and the Zero after a failed read are in the RTL again. With them ``l2tb_stress_reset_b5_s5203`` had failed at cycle 2,154 (a GetShared of line 0x120140 granted Unique with data that was not the line's latest). The line's latest data was the zero line of a Zero in L2 2, held dirty there, which the MakeInvalid snoops of a MakeUnique from L2 0 discarded. That MakeUnique was answered DECERR (cycle 2,043), and L2 0 acknowledged its Zero with ``DZ_ERR_BUS``, so no cache and not memory held the latest data. A Zero whose MakeUnique fails is now issued again, as in the L1, and the seed passes.
 - L2 snoop arbitration for busy traffic (design review, L2 snoops under load, and its second review): the first planned change brought the worst busy CR of seeds 13 to 17 to 28 cycles, but its review found a lost store (Q1) and a deadlock (Q2). The plan changed to close Q1 to Q7 was built apart from the main line and gave 33 cycles (seeds 13 and 16), and its second review found two deadlocks (B1, B2), stale data from probes of one line leaving out of order (B3), lost data from a probe-table entry freed before its merge (B4) and three broken bounds (B5 to B7). Neither change is on the main line.
-- Fill-write hold against MakeUnique installs: ``top_m_zero_fill_hold`` reaches the hold at build 0 and no MakeUnique install enters the main pipe during it, but in that run no MakeUnique install was waiting while the hold was on, so no test shows an install held back by it. The data array's assertion that a fill write waits at most 18 cycles is the only check of the bound.
+- Fill-write hold against MakeUnique installs: ``top_m_zero_fill_hold`` and ``top_b2_m_zero_fill_hold`` reach the hold at builds 0 and 2 and no MakeUnique install enters the main pipe during it, but in those runs no MakeUnique install was waiting while the hold was on, so no test shows an install held back by it. The data array's assertion that a fill write waits at most 18 cycles is the only check of the bound.
 - L1 repair queue full: a repair that finds the queue of four full takes its reserved place and enters at the next free slot, so the load that waits for it is bounded (specification, Errors and ECC). A repair that finds the place held by another line is dropped and posted again at the load's next pass, and the place goes to whichever post finds the queue full first, not to the oldest waiting load. A load's wait is therefore bounded only by the number of other lines with uncorrectable words whose repairs reserve the place ahead of it (194 cycles each). The unit test ``data_scrub_*`` checks the reserved place against a stream of repairs of other ways. The top-level test ``top_rule_repair_full`` does not yet reach a repair posted to a full queue (see Failing tests).
 - L2 acquires under a snoop stream to one set (design review, Q7): snoops of one set arriving every third cycle can take every stage-0 slot that the same-set interlock leaves, so acquires of that set have no bound. Found by reasoning, not reproduced.
 - L2: inner-port CBOs are tested from the ports by ``l2tb_cbo_b1`` (one CBO at a time, each line state set up first) and the random mix, which fails as listed above, and ``dz_inner_cbo`` by the unit tests ``inner_cbo_*``. Two CBOs at once are sent by ``l2tb_cbo_pair_b1`` and ``_b5``, errors on a CBO's write or broadcast by ``l2tb_cbo_errors_b1`` and ``_b5``, and snoops racing a Clean by ``l2tb_cbo_clean_race_b1``. NC and device acquires are tested from the ports by ``l2tb_uncached_b1`` (loads, stores and LR/SC pairs of up to 8 bytes, several in flight per L1, with the order of reads and writes of one ID checked on ACE) and the random mix. ``l2tb_uc_errors_b1`` and ``_b5`` give them R and B errors, and ``l2tb_uc_wide_b5`` sends accesses wider than the ACE bus. The unit tests ``inner_uncached_*`` check ``dz_inner_uncached`` against a behavioral bypass that answers with errors and SC outcomes in any order, not against the ACE bypass itself. Snoops that wait for the B of an eviction entry, and acquires that wait for a Put still in flight, are retried rather than woken. The snoop CR latency of 8 cycles is measured only at the default build, with L1 answers whose last transfer comes 2 cycles after the probe (``l2_smoke_b1``). At build 5 a four-beat answer with data takes longer than the assumed 3 cycles, and CR comes 9 cycles after AC.

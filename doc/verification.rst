@@ -478,7 +478,7 @@ Each counterexample that the protocol models found (``protocol_model.rst``, Coun
    * - ``top_m_late_free_wake``, ``top_b2_m_late_free_wake``
      - a late free-MSHR wake-up: with every MSHR busy with loads, a load of another line is issued 30 to 55 cycles after the first AR (fixed 40-cycle reads), so one of them reaches the main pipe just before a fill install. Each is answered within 3,000 cycles
    * - ``top_m_zero_fill_hold``, ``top_b2_m_zero_fill_hold``
-     - a fill write waits at bank 0's write queue. Loads of bank 0 and scrubs in every idle main-pipe slot (SCRUB_INTERVAL 1) keep the queue from draining, and one-byte stores into bank 0 of resident lines refill it. Each of 24 rounds times a line fill (fixed 24-cycle reads) against a whole-line store or a CBO_ZERO issued 4 cycles before to 15 cycles after it, so MakeUnique answers come back around the fill. The hold must be reached, and no MakeUnique install may enter the main pipe while it is on. The test prints the hold cycles and how many MakeUnique installs had their last R beat before a hold cycle and entered the pipe after it, taken from R and RACK at the port. At build 0 the hold was on for 9 cycles and no MakeUnique install was waiting in any of them, so the run shows the hold but not an install held back by it. At build 2 the hold is not reached, and the test is a known issue
+     - a fill write waits at bank 0's write queue. Drains of one-byte stores into bank 0 of resident lines fill the queue, and ReadOnce snoops of lines that no cache holds (interconnect ``raw_snoop``, a new one whenever fewer than three wait for their CR) and scrubs in every idle main-pipe slot (SCRUB_INTERVAL 1) read every bank and keep it from draining. The test runs no load stream, because loads that lose their bank twice in a row turn urgent and their hold stops the drains and scrubs (Core port). Each of 40 rounds times a line fill (fixed 24-cycle reads) against a whole-line store or a CBO_ZERO issued 20 cycles before to 11 cycles after it, so MakeUnique answers come back around the fill. The hold must be reached, no MakeUnique install may enter the main pipe while it is on, and every snoop must be answered as a miss. The test prints the hold cycles and how many MakeUnique installs had their last R beat before a hold cycle and entered the pipe after it, taken from R and RACK at the port. The hold was on for 44 cycles at build 0 and 19 at build 2, and no MakeUnique install was waiting in any of them, so the runs show the hold but not an install held back by it
    * - ``top_m_load_register``
      - load-pipe registration against a fill install: 24 loads of a pending line, one a cycle, across the last R beat and the install. Each is answered within 3,000 cycles
 

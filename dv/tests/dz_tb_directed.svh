@@ -1507,26 +1507,34 @@
       copy_loop(1'b1);
     endtask
 
-    // A fill write waits at bank 0's full write queue while MakeUnique answers come back. Loads
-    // of bank 0 and scrubs at every idle main-pipe slot keep the queue from draining, and
-    // one-byte stores into bank 0 refill it, so the fill word waits long enough to raise the
-    // hold. Each round times a line fill against a whole-line store or a CBO_ZERO, issued 4
-    // cycles before to 15 cycles after it over the rounds. While the hold is on no MakeUnique
-    // install may enter the main pipe, and the data array checks that the fill write waits at
-    // most 18 cycles.
+    // A fill write waits at bank 0's full write queue while MakeUnique answers come back.
+    // Drains of one-byte stores into bank 0 of resident lines fill the queue. ReadOnce snoops
+    // of lines that no cache holds, a new one whenever fewer than three wait for their CR, and
+    // scrubs at every idle main-pipe slot read every bank and keep the queue from draining. No
+    // load stream runs beside them, because a load that loses its bank twice in a row turns
+    // urgent and its hold stops the drains and scrubs. Each round times a line fill against a
+    // whole-line store or a CBO_ZERO, issued 20 cycles before to 11 cycles after it over the
+    // rounds. While the hold is on no MakeUnique install may enter the main pipe, and the data
+    // array checks that the fill write waits at most 18 cycles.
     task t_zero_fill_hold();
-      int rounds = 24;
-      int span = 80;     // cycles of one round
-      int miss_at = 24;  // cycle of the line fill's load in a round
+      int rounds = 40;
+      int span = 80;        // cycles of one round
+      int miss_at = 24;     // cycle of the line fill's load in a round
+      int snoops_open = 3;  // ReadOnce snoops at cache 0 between AC and CR
       addr_t hot[$];
+      addr_t cold[$];
       longint hold_at[$];
       int lines;
       int waited_installs;
+      int unsigned first_raw;
       lines = (Cfg.sets * Cfg.ways / 2 < 48) ? Cfg.sets * Cfg.ways / 2 : 48;
       u_ic.set_mode_fast();
       for (int i = 0; i < lines; i++) begin
         hot.push_back(fresh_line());
         make_state(hot[i], 2);
+      end
+      for (int i = 0; i < 8; i++) begin
+        cold.push_back(fresh_line());
       end
       wait_all_idle();
 
@@ -1540,19 +1548,26 @@
       u_ic.set_mode_fixed(24);
       rule_watch_start();
       fill_hold_log_on = 1;
+      first_raw = u_ic.raw_count;
 
       for (int round = 0; round < rounds; round++) begin
         int make_at;
-        make_at = miss_at - 4 + round % 20;
+        make_at = miss_at - 20 + round % 32;
         fork
+          begin
+            for (int i = 0; i < span; i++) begin
+              if (i == miss_at) begin
+                void'(ld(0, fresh_line() + addr_t'(CoreBytes % LineBytes)));
+              end
+              @(posedge clk);
+            end
+          end
           begin
             int next;
             next = round;
             for (int i = 0; i < span; i++) begin
-              if (i == miss_at) begin
-                void'(ld(0, fresh_line() + addr_t'(CoreBytes % LineBytes)));
-              end else if (ports[0].ld_q.size() == 0) begin
-                void'(ld(0, hot[next % lines]));
+              if (u_ic.ac_q[0].size() == 0 && u_ic.cr_wait[0].size() < snoops_open) begin
+                u_ic.raw_snoop(0, cold[next % cold.size()][Cfg.pa_bits-1:0], AcSnoopReadOnce);
                 next++;
               end
               @(posedge clk);
@@ -1570,7 +1585,7 @@
                 for (int w = 0; w < LineBytes; w += CoreBytes) begin
                   void'(st(0, DZ_ST_STORE, whole + addr_t'(w), CoreSizeMax));
                 end
-              end else if (ports[0].st_q.size() < 2) begin
+              end else if (ports[0].st_q.size() == 0) begin
                 void'(st(0, DZ_ST_STORE, hot[next % lines] + addr_t'(round % 8), 0));
                 next++;
               end
@@ -1632,6 +1647,25 @@
             end
             waited_installs += int'(waited);
           end
+        end
+      end
+
+      // No cache holds the snooped lines
+      begin
+        int answered;
+        answered = 0;
+        foreach (u_ic.raw_log[k]) begin
+          if (u_ic.raw_log[k].id >= first_raw) begin
+            answered++;
+            if (u_ic.raw_log[k].cr != '0) begin
+              fail($sformatf("ReadOnce snoop of %h, held by no cache, answered with CR %b",
+                             u_ic.raw_log[k].line, u_ic.raw_log[k].cr));
+            end
+          end
+        end
+        if (answered != int'(u_ic.raw_count - first_raw)) begin
+          fail($sformatf("%0d of %0d ReadOnce snoops answered", answered,
+                         u_ic.raw_count - first_raw));
         end
       end
 

@@ -47,7 +47,7 @@ Duzce-CC is a write-back, non-blocking private cache with an AMBA ACE master por
 What works today, in the L1 variant, as exercised by the tests in `dv/`:
 
 - Loads and stores on the two-channel core port, with tagged out-of-order responses and a 3-cycle load hit.
-- Non-blocking misses through up to 32 MSHRs, with secondary misses merged and a replay queue that issues round robin, so a ready request waits for at most `replay_entries` - 1 others.
+- Non-blocking misses through up to 32 MSHRs, with secondary misses merged and a replay queue that issues round robin, so a ready request waits for at most `replay_entries` - 1 others of its kind. A load that loses its data bank twice in a row goes ahead of the other loads and holds the cache's own data-array work back until it passes.
 - Write-back through the eviction buffer with WriteBack and Evict, and snoops answered from the arrays and from eviction entries.
 - Store-merge buffer with forwarding, LR/SC with the snoop-hold window, AMOs, CBOs (CBO_ZERO of a Shared line by MakeUnique) and fences, with NC and device requests kept in order in the core-port front end.
 - NC and device accesses with per-ID ordering, exclusives and wide-access splitting.
@@ -82,10 +82,10 @@ Every figure below was printed by the make target in its row, at the default bui
 | L1 default netlist started from X in Icarus Verilog, handshake outputs known in and after reset | every one | met: 34,238 output bits over 2,014 cycles, none X or Z (netlist of 0de5765) | `make netlist` |
 | L1 default netlist passes one top-level test (`top_ld_miss_hit`) in Verilator | passes | not run, so failed: the build ran out of memory on the shared machine | `make netlist` |
 | worst setup slack at 2.5 ns, L2 default, slow corner, after synthesis (no wires) | 0 ps or better | -2,407.5 ps as synthesized and -485.2 ps after the resizer pass (438,866 cells) on RTL of commit 28d8e6d, from the tag RAM through the 8-way compare and PLRU tree of the main pipe's stage 2 (missed after two attempts; -2,810.9 ps on 9a83027) | `make synth` |
-| `.ci/run` wall clock on 8 cores / on 2 cores | about 30 min / within 100 min | 16 min 16 s on 8 cores (tree 1a4cf11, 94 CPU-minutes of user time, 412 passed, 0 failed, 10 listed known failures, 29 of 29 CI mutants killed, formal passed), in a fresh clone with an empty HOME with nothing else running; 26 min 22 s on 4 cores (`taskset -c 4-7`, tree 96c7d4c, 98 CPU-minutes) beside a layout run; 90 min 13 s on 2 cores on the older tree 489f160 (`taskset -c 0,1`, 140 CPU-minutes), not measured on 2 cores since | `make ci` |
-| line / branch coverage of each variant's file list, every shipped build, all tests of `make test` | 90% / 90% | L1 93.2% / 97.9%, L2 92.4% / 98.0% on RTL of commit e5fa117 (procedural code only, Verilator puts no points on continuous assignments) | `make ci`, `make coverage` |
-| mutant rows killed, or proved equivalent with at most two waived | all 30 | 29 killed by their tests, row 11 proved equivalent and waived, on commit e5fa117 | `make mutants`, `make formal` (`equiv.row11`) |
-| SymbiYosys tasks decided | every task | 22 of 22 passed on commit e5fa117, one of them bounded (`snoop.bmc_s3l2`, depth 13 cycles) | `make formal` |
+| `.ci/run` wall clock on 8 cores / on 2 cores | about 30 min / within 100 min | 18 min 30 s on 8 cores (tree 9993533, 107 CPU-minutes of user time, 426 passed, 0 failed, 8 listed known failures, 29 of 29 CI mutants killed, formal passed), in a fresh clone with an empty HOME with nothing else running; 26 min 22 s on 4 cores (`taskset -c 4-7`, tree 96c7d4c, 98 CPU-minutes) beside a layout run; 90 min 13 s on 2 cores on the older tree 489f160 (`taskset -c 0,1`, 140 CPU-minutes), not measured on 2 cores since | `make ci` |
+| line / branch coverage of each variant's file list, every shipped build, all tests of `make test` | 90% / 90% | L1 93.2% / 98.0%, L2 92.4% / 98.1% on RTL of commit 9993533 (procedural code only, Verilator puts no points on continuous assignments) | `make ci`, `make coverage` |
+| mutant rows killed, or proved equivalent with at most two waived | all 30 | 29 killed by their tests, row 11 proved equivalent and waived, on commit 9993533 | `make mutants`, `make formal` (`equiv.row11`) |
+| SymbiYosys tasks decided | every task | 22 of 22 passed on commit 9993533, one of them bounded (`snoop.bmc_s3l2`, depth 13 cycles) | `make formal` |
 
 The missed figures are in `doc/known_issues.rst`. With `rst_ni` of each unit timed as a synchronous input and recovery and removal checked after route, six units meet 2.5 ns at both corners after detailed route, with no router DRC violation and no unrouted net (`make pnr`, `doc/timing.rst`): the L1 tag array (setup +414.8 ps at WC, hold +30.6 ps, recovery +1,808.8 ps, removal +67.3 ps, flow of 44a2a71), the MSHR file (+187.6 / +22.6 / +1,609.1 / +63.8 ps, flow of a0fe45a), the ACE master at the L1 default (+206.3 / +21.5 / +1,642.8 / +62.3 ps, flow of a0fe45a), the eviction buffer (+343.6 / +33.7 / +1,617.7 / +72.6 ps, flow of 4d14a9a), the snoop unit (+690.0 / +32.9 / +1,540.4 / +69.5 ps, flow of 4d14a9a) and the store-merge buffer (+24.0 / +29.3 / +1,047.7 / +70.6 ps, flow of a20feb9, with the flow's 50 ps repair margin). Global placement (`make pnr PNR_STAGE=gp`, wires estimated from the placement, before timing repair) has been run unit by unit at the L1 default for the snoop unit (+797.2 ps), tag array (+503.2 ps), eviction buffer (+374.8 ps), bank write queue (+367.1 ps), MSHR file (+314.2 ps), load pipe (+314.1 ps) and ACE master (+217.2 ps), the last under the 250 ps margin we keep at that stage. The bank write queue and the load pipe were placed on 6590696, the present RTL of both, and the others on older RTL (`doc/timing.rst`). The main pipe, replay queue and L2 main pipe have not been placed (`doc/timing.rst`).
 

@@ -829,6 +829,11 @@ On the RTL of a469f58, with the response queue of five entries and the precedenc
      - every ``sweep_short_`` line, seeds 3401 to 3404
      - 300 of 300
      - ``python3 scripts/run_tests.py -j 4 --lists sweep --seeds 3401:3404 -k '^sweep_short_'``
+   * - 0, 2, 4, 6, 7
+     - a469f58
+     - every ``sweep_`` line at full length, seeds 3401 and 3402
+     - 150 of 150
+     - ``python3 scripts/run_tests.py -j 3 --lists sweep --seeds 3401:3402 -k '^sweep_b[02467]_'``
 
 The first two rows are 24 runs at build 0, 23 passed, between 1 and 3 seeds per flavor and setting instead of the 10 we aimed at. The cbo flavor with prefetching on was started with seeds 1 and 2 and stopped unfinished, so it is not counted. Builds 2, 4, 6 and 7 were not swept then. Their testbench builds did not finish while the shared machine ran at a load of 50 to 75 on 8 cores with under 1 GB of memory free, where the build-0 testbench took 45 minutes of wall clock and one long run of build 0 took 1.5 to 18 minutes.
 

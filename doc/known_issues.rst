@@ -100,7 +100,7 @@ Not built or not measured
 - Synthesis (missed after two attempts, listed with its best figure): the L2 default build fails 2.5 ns before placement. On 9a83027 it failed by -2,810.9 ps at WC, mostly on the unbuffered reset-sweep net to the tag macros, which the tag and PLRU arrays now register beside their RAMs. On 28d8e6d (``make synth SYNTH_TOP=dz_l2_build SYNTH_BUILD=1``, Timing and layout, With the reset sweep and the snoop answer registered) it fails by -2,407.5 ps as synthesized and -485.2 ps after the resizer pass, with 2,155 failing endpoints, hold +30.8 ps. The worst path runs from the tag RAM through the tag check, the 8-way compare, the PLRU tree and the stage-2 decision into the stage-3 registers of the L2 main pipe in one cycle. The stage-3 valid bit reaches the write data and address of all 144 tag and PLRU macros unregistered (-391.8 ps), and an MSHR phase bit still reaches the probe table's answer data through the install arbiter and the main-pipe arbitration (-46.6 ps). The fix is the one the L1 main pipe took: take the data and victim decisions that need the compare off the RAM read's cycle, and register the tag write enable per macro. It is not built.
 - Gate-level test: ``make netlist`` runs ``top_ld_miss_hit`` on the synthesized L1 default netlist in Verilator, and on 0de5765 that build was stopped twice by a lack of memory on the shared machine (2.7 GB reached while reading the netlist), so the check has not run and counts as failed. The reset check from X in Icarus Verilog passed on the same netlist (Verification, Gate-level checks).
 - Layout: no block has been laid out whole. The L1 default is about 246,000 cells, past the 40,000 at which units are laid out one by one. With the reset timed as a synchronous input of each unit, the tag array, the MSHR file, the ACE master, the eviction buffer, the snoop unit and the store-merge buffer are routed clean at both corners (Timing and layout, Layout). The store-merge buffer's lookup path from ``lk_line_i`` to ``lk_data_o`` runs combinationally from input to output port and meets timing by +24.0 ps at WC only with the flow's 50 ps repair margin, so in the whole L1 it adds to the load pipe's logic on both sides. The replay queue, main pipe and L2 main pipe were not placed, and the main pipe needed 12% utilization for its 5,484 pins in an earlier attempt. ``dz_ace_bypass``, ``dz_pipe_core_if``, ``dz_amo_unit``, ``dz_maint_engine`` and ``dz_apb_regs`` have no layout wrapper yet, and the data array (about 62,000 cells) must be split first.
-- CI time: the last ``.ci/run`` in a fresh clone with an empty HOME took 18 min 30 s on the 8-core machine with nothing else running (9993533, 107 CPU-minutes of user time), and 57 min 1 s limited to two cores (``taskset -c 0,1``, 496099c, which differs from 9993533 in documents only, 110 CPU-minutes). The build budgets count user and system time, so a machine that is short of memory can fail them.
+- CI time: the last ``.ci/run`` in a fresh clone with an empty HOME took 18 min 30 s on the 8-core machine with nothing else running (9993533, 107 CPU-minutes of user time), and 57 min 1 s limited to two cores (``taskset -c 0,1``, 496099c, which differs from 9993533 in documents only, 110 CPU-minutes, a seed sweep on the other six cores in its first 6 minutes). The build budgets count user and system time, so a machine that is short of memory can fail them.
 - Line and branch coverage is read by ``make ci`` from the builds of ``make test`` for both variants and fails the run below 90% of lines or branches (``COVERAGE_KNOWN`` in the Makefile is empty). Verilator counts no points on continuous assignments, so the figures cover procedural code only, and toggle coverage was not measured.
 - The RACK bound of the specification (RACK and WACK) is asserted in the ACE master of every L1 simulation, from the ports' handshakes, and the testbench's ACE checker holds every read of an L1 to it in every top-level test. It stands in at the ports for the MSHR retirement bound of the pipeline model (4 cycles), which is far tighter and is asserted only in the MSHR file, so a retirement a few cycles late is not caught at the ports. Fill writes and MakeUnique installs now wait at most 18 and 28 cycles for room in the bank write queues, and a posted repair that has waited 8 cycles goes ahead of one install. The bound of 6 *D* + 13 cycles was worked out before these waits existed and has not been worked out again with them, so it is checked by the assertion and the checker in every run but not shown by argument.
 - The snoop-unit proofs run with fewer CD line buffers than AC slots (``MaxLines`` below the slot count), a case no shipped build has since every slot got its own buffer. ``make formal`` checks it only to a depth of 13 cycles, at three slots with two buffers, and the proofs tie the parked-answer, lock and window inputs of the L1 off, so the parked answers are checked by the top-level tests alone (formal proofs, Snoop unit).

@@ -82,7 +82,7 @@ Every figure below was printed by the make target in its row, at the default bui
 | L1 default netlist started from X in Icarus Verilog, handshake outputs known in and after reset | every one | met: 34,238 output bits over 2,014 cycles, none X or Z (netlist of 0de5765) | `make netlist` |
 | L1 default netlist passes one top-level test (`top_ld_miss_hit`) in Verilator | passes | not run, so failed: the build ran out of memory on the shared machine | `make netlist` |
 | worst setup slack at 2.5 ns, L2 default, slow corner, after synthesis (no wires) | 0 ps or better | -2,407.5 ps as synthesized and -485.2 ps after the resizer pass (438,866 cells) on RTL of commit 28d8e6d, from the tag RAM through the 8-way compare and PLRU tree of the main pipe's stage 2 (missed after two attempts; -2,810.9 ps on 9a83027) | `make synth` |
-| `.ci/run` wall clock on 8 cores / on 2 cores | about 30 min / within 100 min | 18 min 30 s on 8 cores (tree 9993533, 107 CPU-minutes of user time, 426 passed, 0 failed, 8 listed known failures, 29 of 29 CI mutants killed, formal passed), in a fresh clone with an empty HOME with nothing else running; 57 min 1 s on 2 cores (`taskset -c 0,1`, tree 496099c, the same RTL and tests, 110 CPU-minutes, 426 passed, 0 failed) | `make ci` |
+| `.ci/run` wall clock on 8 cores / on 2 cores | about 30 min / within 100 min | 18 min 30 s on 8 cores (tree 9993533, 107 CPU-minutes of user time, 426 passed, 0 failed, 8 listed known failures, 29 of 29 CI mutants killed, formal passed), in a fresh clone with an empty HOME with nothing else running; 57 min 1 s on 2 cores (`taskset -c 0,1`, tree 496099c, the same RTL and tests, 110 CPU-minutes, 426 passed, 0 failed, a seed sweep on the other six cores in its first 6 minutes) | `make ci` |
 | line / branch coverage of each variant's file list, every shipped build, all tests of `make test` | 90% / 90% | L1 93.2% / 98.0%, L2 92.4% / 98.1% on RTL of commit 9993533 (procedural code only, Verilator puts no points on continuous assignments) | `make ci`, `make coverage` |
 | mutant rows killed, or proved equivalent with at most two waived | all 30 | 29 killed by their tests, row 11 proved equivalent and waived, on commit 9993533 | `make mutants`, `make formal` (`equiv.row11`) |
 | SymbiYosys tasks decided | every task | 22 of 22 passed on commit 9993533, one of them bounded (`snoop.bmc_s3l2`, depth 13 cycles) | `make formal` |

@@ -2325,6 +2325,13 @@
         "rule_nc_rsp_burst":    t_rule_nc_rsp_burst();
         "rule_nc_rsp_replay":   t_rule_nc_rsp_replay();
         "rule_scrub_starve":    t_rule_scrub_starve();
+        "rule_snoop_stream_two_of_three": t_rule_snoop_stream_two_of_three();
+        "rule_snoop_stream_five_of_six": t_rule_snoop_stream_five_of_six();
+        "rule_snoop_stream_every_cycle": t_rule_snoop_stream_every_cycle();
+        "rule_snoop_stream_hits": t_rule_snoop_stream_hits();
+        "rule_snoop_stream_miss": t_rule_snoop_stream_miss();
+        "rule_snoop_stream_fence": t_rule_snoop_stream_fence();
+        "rule_snoop_stream_amo": t_rule_snoop_stream_amo();
         default:               fail($sformatf("unknown test %s", name));
       endcase
     endtask

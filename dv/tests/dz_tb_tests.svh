@@ -567,6 +567,7 @@
     `include "dz_tb_rule_lock_cases.svh"
     `include "dz_tb_rule_port_cases.svh"
     `include "dz_tb_rule_scrub_cases.svh"
+    `include "dz_tb_rule_snoop_cases.svh"
 
   endclass
 

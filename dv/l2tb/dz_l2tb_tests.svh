@@ -429,6 +429,7 @@
     `include "dz_l2tb_ecc.svh"
     `include "dz_l2tb_stress.svh"
     `include "dz_l2tb_rules.svh"
+    `include "dz_l2tb_stream.svh"
 
     task run_test(string name);
       case (name)
@@ -482,6 +483,7 @@
         "poison_merge_shared": t_poison_merge_shared();
         "zero_poison": t_zero_poison();
         "grant_probe_fill": t_grant_probe_fill();
+        "snoop_stream": t_snoop_stream();
         default: begin
           fail($sformatf("unknown test %s", name));
         end

@@ -273,6 +273,42 @@ module dz_l2tb_top #(
     end
   endfunction
 
+  // SNOOP STREAM WATCH
+  // AC handshakes and AC cycles held by ACREADY at L2 0, acquires held by acq_ready at its L1s,
+  // and how long the current release transfer of each of them has waited
+  bit     stream_watch;
+  longint stream_watch_cycles;
+  longint stream_ac_handshakes;
+  longint stream_ac_held;
+  longint stream_acq_held[Ports];
+  int     stream_rel_wait[Ports];
+  int     stream_rel_worst[Ports];
+
+  function automatic void stream_watch_clear();
+    stream_watch_cycles  = 0;
+    stream_ac_handshakes = 0;
+    stream_ac_held       = 0;
+    for (int p = 0; p < int'(Ports); p++) begin
+      stream_acq_held[p]  = 0;
+      stream_rel_wait[p]  = 0;
+      stream_rel_worst[p] = 0;
+    end
+  endfunction
+
+  always @(negedge clk) begin
+    if (stream_watch && rst_n) begin
+      stream_watch_cycles++;
+      if (ace_rsp[0].ac_valid && ace_req[0].ac_ready) stream_ac_handshakes++;
+      if (ace_rsp[0].ac_valid && !ace_req[0].ac_ready) stream_ac_held++;
+      for (int p = 0; p < int'(Ports); p++) begin
+        if (inner_req[0][p].acq_valid && !inner_rsp[0][p].acq_ready) stream_acq_held[p]++;
+        if (inner_req[0][p].rel_valid && !inner_rsp[0][p].rel_ready) stream_rel_wait[p]++;
+        else stream_rel_wait[p] = 0;
+        if (stream_rel_wait[p] > stream_rel_worst[p]) stream_rel_worst[p] = stream_rel_wait[p];
+      end
+    end
+  end
+
   // INTERCONNECT AND MEMORY
   dz_tb_ace_ic #(
     .Cfg(Cfg),

@@ -153,15 +153,25 @@ Cases that meet in the main pipe:
 Loads that lose their bank twice
 --------------------------------
 
-A load that loses its bank is replayed and reaches load stage 1 again three cycles later. A main-pipe reader that comes back at the same pace (the timed scrub at an interval of 3 cycles, or any periodic victim read, drain, CBO or flush step) would take the same bank on every pass, so a load that loses twice in a row gets precedence over the cache's own work.
+A load that loses its bank is replayed and reaches load stage 1 again three cycles later. A main-pipe reader that comes back at the same pace (the timed scrub at an interval of 3 cycles, any periodic victim read, drain, CBO or flush step, or a snoop stream with an AC handshake in two of every three cycles) would take the same bank on every pass, so a load that loses twice in a row gets precedence.
 
 - Load stage 2 reports with each result, and with the allocation of a new load, whether the pass lost the data bank or the load tag port. Each replay-queue entry keeps that report as its lost bit. A lost pass of an entry whose lost bit is already set makes it urgent. Every other result, and the main pipe's results, clear both bits. A load is therefore urgent from its second lost pass in a row, and the allocating pass of a new load counts as the first.
-- While any entry is urgent, the replay queue raises a registered load hold to main-pipe stage 0. It keeps back the cache's own work that may read a bank or borrow the load tag port: replays to the main pipe, AMO read halves, store drains, maintenance (CBOs and flush steps), prefetches, posted repairs that have waited less than 8 cycles, and the timed scrub. Snoops, AMO write halves, installs (MakeUnique too), WriteClean completions, PLRU touches and repairs that have waited 8 cycles go on, so none of the snoop, AMO or LR-window figures of the specification changes.
-- An urgent entry is offered to the load pipe only when the hold has been up in that cycle and the one before (armed). Stage 0 in those two cycles then admitted no held work, which would claim the bank in the load's stage 1 or borrow the tag port in it.
-- Armed urgent entries go ahead of every other replayed load, round robin among themselves. The other loads keep their own turn, and an offer of theirs that the load pipe refused is kept for them meanwhile.
+- While any entry is urgent, the replay queue raises a registered load hold to main-pipe stage 0 and to the core port. Stage 0 keeps back the cache's own work that may read a bank or borrow the load tag port: replays to the main pipe, AMO read halves and LRs, store drains, maintenance (CBOs and flush steps), prefetches, posted repairs that have waited less than 8 cycles, and the timed scrub. The core port takes no new load, so the hold ends once the loads already queued have passed.
+- The replay queue asks for a clear slot from a flop while the hold is up and an urgent entry is ready. A clear slot is a stage-0 cycle that admits nothing that claims a bank in stage 2 (fill installs, WriteClean completions and PLRU touches may go). The cycle after it admits no repair or scrub, because stage 1 of a repair borrows the load tag port. The urgent entry is offered in the cycle after the slot, and its stage 1 meets the slot's stage 2, so only a bank queue at its fill mark can take its bank. An offer refused for a bubble is dropped, and the entry asks again.
+- Stage 0 makes the slot at once when no snoop would win the cycle, and otherwise when three snoops have entered in a row, like a snoop turn (below), so a snoop stream delays a slot by at most 3 cycles. It makes no slot in the cycle after a slot, none while a posted repair has waited 7 cycles or more (the cycle after a slot would otherwise keep the urgent repair out), and lets an atomic write go first at a due turn or when a slot has already passed it once, because the write ends the lock that snoops of its line wait for.
+- Urgent entries go ahead of every other replayed load, round robin among themselves, one per slot. The other loads keep their own turn, and an offer of theirs that the load pipe refused is kept for them meanwhile.
 - The load pipe marks the stage-1 read of an urgent entry as protected. A bank write queue that is urgent only by the age of its head does not take the bank from a protected read and drains in the next cycle the bank is free. A queue at its fill mark still takes it, so the fill-write and MakeUnique bounds, which wait only for queues to fall below the mark, are unchanged.
 
-A replayed load that loses its bank in stage 1 in cycle y for the second time in a row is urgent in y+2, the hold is up in y+3, and the load is offered in y+4 and passes stage 1 in y+5. When the hold is already up for another load, it is offered in y+2. The hold stays up while any entry is urgent, also while the load is in the load pipe, and ends two cycles after the result of a pass that kept its bank. A shorter hold would let a store drain issued between two passes fill the load's bank queue to the fill mark at each pass. A pass that loses again keeps the entry urgent and armed, and the entry is offered again in the cycle after that result. An urgent pass can lose only to a snoop with data, an AMO write half, a repair that has waited 8 cycles or a bank queue at its fill mark, and each such loss costs it one pass (3 cycles). The specification gives the bound, and the replay queue asserts it.
+A replayed load that loses its bank in stage 1 in cycle y for the second time in a row is urgent in y+2, the hold and the request are up in y+3, the slot comes by y+6, and the load is offered by y+7 and passes stage 1 by y+8. A pass lost to a queue at its fill mark costs at most 7 cycles, a refused offer or another urgent load served first at most 5, an urgent repair at most 15 (no slot from its 7th cycle of waiting until it enters, at most 18 cycles after it was offered, then up to three snoops) and an atomic write that goes ahead of a slot at most 4. The specification gives the bound, and the replay queue asserts it with these costs.
+
+Snoop turns
+-----------
+
+Snoops rank above the cache's own work in both main pipes, so a snoop in every cycle, which ACE allows, would keep drains, misses, CBOs and the L2's acquires out without end. Stage 0 counts snoops admitted in a row, up to 3. A cycle in which the count is 3, a snoop would win and own work of a turn class could enter is a turn: the snoop waits a cycle and the work goes. The count restarts in any cycle in which no snoop wanted stage 0 or own work went. A cycle that an install, WriteClean completion or repair takes from a waiting snoop leaves the count alone, so repairs that snoops keep posting (``ECC_CORR_EN`` clear) cannot hold it below 3. A count kept across cycles without snoops would hold a snoop that had waited for an atomic's lock back once more for the next read half of that atomic stream.
+
+- L1: an atomic write (AMO write half or SC) takes a due turn. Otherwise a rotation over replays to the main pipe, AMO read halves and LRs, store drains, maintenance and prefetches picks the nearest class with work after the one served last, so every class with work enters within five turns. A fixed order at turns let miss replays, which free MSHRs fast enough to be always ready, keep a drain and so a fence out.
+- L2: a Put takes a due turn, since probe answers wait behind it on the release channel. Otherwise the turn rotates over merges, acquires, flush steps, prefetches and repairs of a set with an open probe job (which otherwise enter only when nothing else wants stage 0). An acquire of the held snoop's line never takes the turn.
+- The timed scrub and other repairs never earn a turn, so with the core idle no snoop is held back and the 8-cycle figure stands.
 
 Misses and fills
 ================
@@ -201,7 +211,7 @@ An L2 snoop is answered from its own line, from an eviction entry, or from the d
 A snoop goes through these steps (cycle 0 is the AC handshake):
 
 - In cycle 0 the snoop opens its early job with the probe its type gives, unless the line already has a job (see below). Each L1's probe register is loaded at once when it is free, the L1 has no unacknowledged grant of the line, the line is not in main-pipe stage 1 or 2 and no other probe of the line to that L1 is unanswered. Otherwise the probe waits in the entry and leaves from the table.
-- The snoop goes to the main pipe, second only to fill installs and an urgent repair. Stage 2 decides from the tag, state and directory, and stage 3 writes the new L2 state.
+- The snoop goes to the main pipe, second only to fill installs and an urgent repair, except in a snoop turn (see Snoop turns). Stage 2 decides from the tag, state and directory, and stage 3 writes the new L2 state.
 - In stage 4 the snoop closes its job. It hands over the L2 copy with its ECC result, the three CR candidates (no L1 data, L1 data, poisoned L1 data) and any L1 the directory lists that the job has not probed yet. When every answer is already in, stage 4 answers the snoop itself.
 - Otherwise the job answers the snoop when its last answer arrives. The answer port takes it in any cycle that stage 4 does not answer, and it needs no main-pipe slot.
 - When L1 data must stay in the L2 line, or the answers settle the line's state, the job then becomes a merge. The merge takes a stage-0 slot like any job and ends the job in its stage 3. A job with nothing to merge ends at its answer.
@@ -291,6 +301,6 @@ Budgets
    * - snoop, core idle
      - AC handshake, queue, stages 0 to 3, CR register, about 6 of 8 cycles
    * - snoop, saturated
-     - snoops are second only to fill installs, plus the bounded AMO and LR waits, against 32 cycles
+     - snoops are second only to fill installs, lose at most one cycle in four to snoop turns and clear slots, plus the bounded AMO and LR waits, against 32 cycles
    * - clock
      - each stage at most about one 32-bit add and a mux. 64-bit AMO arithmetic and the stride subtract get their own stage

@@ -285,9 +285,11 @@ Rules of the core port:
 
 - Every request gets exactly one response, except a plain ``DZ_ST_STORE``, which is posted and gets none.
 - Responses may come in any order. A tag is not reused on a channel until its response has been seen.
-- The port accepts one load and one store in every cycle while they hit different banks. With at least four store-merge entries (``smb_entries``) a copy loop runs at one load and one store per cycle. With fewer, the port waits for store-merge entries to drain, and DzCornerTiny, which has two, runs the loop at about 0.89 loads and 0.44 stores per cycle. A store drain that hits reads only the banks of its partial words. A snoop of a type that can carry data, a miss that moves a valid victim out, a CBO, a flush step and a scrub read every bank for one cycle, and a load that loses its bank to them is replayed, which can cost the port one load cycle each. Replayed loads go ahead of new loads, and they go on while an atomic, CBO or fence is in progress, because the front end stops only new loads then.
-- A replayed load whose pass loses its bank, or the load tag port that a scrub or repair borrows, a second time in a row is made urgent (the first pass of a new load counts). While a load is urgent, the main pipe admits none of the cache's own work that reads the data array: replays to the main pipe, AMO read halves, store drains, CBOs, flush steps, prefetches, posted repairs that have waited less than 8 cycles and the timed scrub. Snoops, AMO write halves, installs, WriteClean completions and repairs that have waited 8 cycles are admitted as before, so the snoop and atomic figures under Latencies hold unchanged. A bank write queue that is urgent only because its oldest write has waited 8 cycles does not take the bank from an urgent load, and its write is then performed in the next cycle the bank is free.
-- If the second lost pass is in load stage 1 in cycle y, the load passes stage 1 again, with precedence, in cycle y+5 at the latest when nothing below delays it, and a hit is answered two cycles after that pass. Each urgent pass can still lose its bank to a snoop with data, an AMO write half, a repair that has waited 8 cycles or a bank queue at its fill mark. The load is delayed by a cycle in which the front end keeps load stage 0 free for an NC, device or atomic load response (a bubble, inserted only while such a response waits for the port), and by a cycle in which another urgent load ahead of it in turn is issued. With B bubble cycles, U urgent loads including this one, and L urgent passes of this load lost to the causes above, its pass that keeps the bank is in load stage 1 by cycle y + 5 + B + 3L + (L + 1)(U - 1). Not counting bubbles, cycles in which another urgent load is issued while this one waits, and the 3 cycles of each such lost pass, a load stays urgent for at most 5 cycles. The cache bounds L except for snoops: the hold keeps back every new AMO read half and posted repair, and the writes that can bring the queue to its fill mark are those already queued or past main-pipe stage 0, fill and MakeUnique data of the MSHRs in flight, and the words the admitted repairs and AMO write halves correct or write.
+- The port accepts one load and one store in every cycle while they hit different banks. With at least four store-merge entries (``smb_entries``) a copy loop runs at one load and one store per cycle. With fewer, the port waits for store-merge entries to drain, and DzCornerTiny, which has two, runs the loop at about 0.89 loads and 0.44 stores per cycle. A store drain that hits reads only the banks of its partial words. A snoop of a type that can carry data, a miss that moves a valid victim out, a CBO, a flush step and a scrub read every bank for one cycle, and a load that loses its bank to them is replayed, which can cost the port one load cycle each. Replayed loads go ahead of new loads, and they go on while an atomic, CBO or fence is in progress, because the front end stops only new loads then. The front end also takes no new load while a load is urgent (below).
+- A replayed load whose pass loses its bank, or the load tag port that a scrub or repair borrows, a second time in a row is made urgent (the first pass of a new load counts). While a load is urgent, the main pipe admits none of the cache's own work that reads the data array: replays to the main pipe, AMO read halves and LRs, store drains, CBOs, flush steps, prefetches, posted repairs that have waited less than 8 cycles and the timed scrub. Snoops, atomic writes (AMO write halves and SCs), installs, WriteClean completions and repairs that have waited 8 cycles are still admitted.
+- An urgent load is offered to the load pipe only in the cycle after a clear slot, a cycle in which the main pipe admits nothing that reads the data array (installs, WriteClean completions and PLRU touches may enter), and the cycle after a clear slot admits no repair or scrub, which would take the load tag port. The pass then loses its bank only to a bank write queue at its fill mark. A bank write queue that is urgent only because its oldest write has waited 8 cycles does not take the bank from an urgent load, and its write is then performed in the next cycle the bank is free. An offer that the load pipe refuses, in a cycle it keeps load stage 0 free for an NC, device or atomic load response (a bubble, inserted only while such a response waits for the port), waits for the next clear slot.
+- While an urgent load waits for its offer, the main pipe makes a clear slot at once when no snoop would enter in that cycle, and otherwise after three snoops in a row, as a snoop turn (see Snoop turns). No clear slot is made in the cycle after another, nor while a posted repair has waited 7 cycles or more, so that repair enters as given under Errors and ECC. An atomic write that could enter goes ahead of a clear slot at a snoop turn, and when a clear slot has already passed it once.
+- If the second lost pass is in load stage 1 in cycle y, the load passes stage 1 again by cycle y+8 when nothing below delays it, and a hit is answered two cycles after that pass. With B offers refused to urgent loads while it is ready, U urgent loads including this one, L passes of this load lost to a queue at its fill mark, R repairs that had waited 8 cycles and A atomic writes that go ahead of a clear slot while it waits, its pass that keeps the bank is in load stage 1 by cycle y + 8 + 5B + 7L + 5(L + 1)(U - 1) + 15R + 4A. Every term is bounded. No new load is taken while a load is urgent, so B counts only responses of loads taken before. The hold keeps back every new AMO read half, LR and posted repair, so A counts atomic writes of atomics already under way and SCs, and the writes that can bring a queue to its fill mark are those already queued or past main-pipe stage 0, fill and MakeUnique data of the MSHRs in flight, and the words the admitted repairs and atomic writes correct or write. Each repair corrects or poisons its line, so R is bounded by the array errors, except that with ``CTRL.ECC_CORR_EN`` clear a repair writes nothing back and snoops can post repairs of one word again while the load waits. The replay queue asserts the bound.
 - A cacheable load that hits is answered in cycle 3 when its request handshake is in cycle 0. A load that misses, loses its data bank to the main pipe, meets an ECC error or finds its line pending is replayed and answered later.
 - A load accepted in the same cycle as a store is younger than that store. Every load sees every older store, SC, AMO and CBO_ZERO of this core to the same bytes.
 - Stores to different lines may be performed in any order. A fence is answered when every older store (cacheable or not) has been performed and every older CBO has completed. A cacheable store is performed when its line is Unique in this cache with the data written. An NC or device store is performed when its B has arrived.
@@ -369,7 +371,7 @@ The L1 and the L2 have a stride prefetcher, switched on by PF_EN and set by PF_C
 - A prefetch takes a free MSHR only while more than max(1, ``mshrs`` / 4) MSHRs are free. That many are left for demand misses.
 - A prefetch that cannot proceed is dropped and not retried: the line is present or pending, a store to it waits in the store-merge buffer, the MSHR rule above forbids it, no way of the set is free, the eviction buffer is full, a CMO of the line is open, or the set holds a poisoned way or an uncorrectable tag.
 - In the L2 a prefetch is also dropped when a probe job of its line is open, when a CBO of its line is open, when the set holds a way whose tag was lost, and when its victim is present in an L1, because a prefetch never probes the L1s. It is dropped as well when its victim is dirty, because a dirty victim leaves on a pass of its own (see Errors and ECC).
-- In the L1, prefetches enter the main pipe below maintenance and above PLRU touches and scrubs. In the L2 they enter below the whole-cache flush and above the timed scrub.
+- In the L1, prefetches enter the main pipe below maintenance and above PLRU touches and scrubs. In the L2 they enter below the whole-cache flush and above the timed scrub. Snoop turns (see Snoop turns) can let a prefetch in ahead of these.
 - A prefetch never changes what a load or an acquire returns. The line is read coherently, and loads and acquires see it like any other filled line. An acquire of a line whose prefetch is pending waits for its fill.
 
 ACE master port
@@ -547,6 +549,17 @@ A stream of snoops to one line cannot hold its write back without bound, in the 
 
 A snoop never waits for data of this cache's own outstanding reads, so no cycle of waits forms through the interconnect.
 
+Snoop turns
+-----------
+
+Snoops go to the main pipe ahead of the cache's own work, after fill installs, WriteClean completions (L1) and repairs that run first (see Errors and ECC). The interconnect may send a snoop in every cycle, so the main pipe counts the snoops it admits in a row. When three have entered and a snoop and some of the cache's own work could both enter in a cycle, that cycle is a turn: no snoop enters, and the work does. The count starts again after every cycle in which no snoop wanted the main pipe or the cache's own work entered. A cycle taken from a waiting snoop by an install, a WriteClean completion or a repair leaves the count as it is.
+
+- In the L1 an atomic write (AMO write half or SC) takes the turn first. Otherwise turns go in rotation to replays to the main pipe, AMO read halves and LRs, store drains, CBOs and flush steps, and prefetches, so each of these enters within five turns of asking. A clear slot for an urgent load (Core port) is counted as a turn.
+- In the L2 a Put takes the turn first. Otherwise turns go in rotation to merges, acquires, flush steps, prefetches and repairs of a set with an open probe job. An acquire of the line of the snoop that the turn holds back never takes the turn.
+- The timed scrub and other posted repairs take no turns.
+
+A snoop is therefore held back in at most one of every four cycles in which it could enter the main pipe. Outside turns the order of the other sources is as given elsewhere in this document.
+
 Requirements on the interconnect
 --------------------------------
 
@@ -673,16 +686,16 @@ Latencies and bounds
      - 9 cycles
    * - MSHR freed after the last R beat, when the install enters the main pipe at once
      - at most 4 cycles
-   * - CR after the AC handshake, core idle, for a snoop that meets no write in flight
+   * - CR after the AC handshake, core idle and no whole-cache flush running, for a snoop that meets no write in flight
      - at most 8 cycles
    * - CR after the AC handshake, saturating core traffic, W beats accepted without wait, B within 20 cycles of the last W beat, ``LR_WINDOW`` at most 16, snoops held by the 16-cycle rule excepted
      - at most 32 cycles
    * - of which, L1, a snoop that meets a write in flight
      - at most the line's beats + 23 cycles (27 at the L1 default)
    * - of which, L1, a snoop that meets an AMO or SC in progress
-     - at most 24 cycles
+     - at most 28 cycles
    * - of which, L1, a snoop held by an LR window
-     - at most ``LR_WINDOW`` + 15 cycles
+     - at most ``LR_WINDOW`` + 16 cycles
    * - L1 probe answer assumed by the L2 snoop figures, probe handshake to last answer transfer
      - 3 cycles
    * - L1 ``gnt_ack`` assumed by the L2 busy snoop figure, last grant beat to ``gnt_ack``
@@ -754,7 +767,7 @@ A snoop that misses while a read of its line is outstanding holds that read's in
 
 A snoop that meets another probe job of its line (a victim's, an acquire's, or another snoop's, merge included) waits until that job has ended and is then sent through the main pipe once more. It is woken by the end of the job, also when the job ended before the snoop met it. A snoop that needs probes while the probe table has no room waits until it has room. Neither waits by retrying. A snoop that holds an early job never meets another job of its line, so two snoops never wait for each other.
 
-Snoops of one line are decided in the order of their AC handshakes: a snoop with an earlier snoop of its line not yet answered is sent through the main pipe again without a decision. An acquire or CBO of a line whose snoop waited for a job and has not been decided since does not decide either and is sent again. Snoops go to the main pipe ahead of acquires, so that snoop is decided before a new acquire of its line can open the next job. A stream of snoops of one line can still hold an acquire of that line back without a bound.
+Snoops of one line are decided in the order of their AC handshakes: a snoop with an earlier snoop of its line not yet answered is sent through the main pipe again without a decision. An acquire or CBO of a line whose snoop waited for a job and has not been decided since does not decide either and is sent again. Snoops go to the main pipe ahead of acquires, and a snoop turn (see Snoop turns) never lets in an acquire of the line of the snoop it holds back, so that snoop is decided before a new acquire of its line can open the next job. A stream of snoops of one line can still hold an acquire of that line back without a bound.
 
 With the L2 otherwise idle and every L1 answering within the assumed 3 cycles, CR follows the AC handshake within 8 cycles. An answer that takes longer delays the CR by as many cycles. A snoop that waits for the job of another request of its line, or for the B of an eviction entry, is not covered by the 8 cycles, nor is a snoop that found no early probe for the reasons above.
 
@@ -836,7 +849,7 @@ Ordering where requests meet
    * - Misses when every MSHR is busy
      - they wait in the replay queue (in the L2, acquires in the acquire queue). A freed MSHR wakes one waiter, and a woken request that does not allocate passes the wake-up on, so no waiter is left asleep while an MSHR is free
    * - Requests in the L1 replay queue ready to issue to the same pipe
-     - issued round robin, urgent loads (Core port) ahead of the others and in turn among themselves. A ready request is issued after at most ``replay_entries`` - 1 issues of other requests of its kind (urgent or not) to that pipe, and a request that is not urgent also waits while urgent ones are issued. An urgent load is offered only once the main pipe has been held for two cycles, so it can wait up to two cycles after it turns urgent. An offer stays until the pipe takes it, except that an offer of a request that is not urgent gives way to urgent ones meanwhile and is offered again after them. A request waiting for a free MSHR is woken after at most ``replay_entries`` - 1 wake-ups of other such requests
+     - issued round robin, urgent loads (Core port) ahead of the others and in turn among themselves. A ready request is issued after at most ``replay_entries`` - 1 issues of other requests of its kind (urgent or not) to that pipe, and a request that is not urgent also waits while urgent ones are issued. An urgent load is offered only in the cycle after a clear slot (Core port), and an urgent offer that the pipe refuses waits for the next clear slot. Any other offer stays until the pipe takes it, except that an offer of a request that is not urgent gives way to urgent ones meanwhile and is offered again after them. A request waiting for a free MSHR is woken after at most ``replay_entries`` - 1 wake-ups of other such requests
    * - Miss when every way of its set is reserved or poisoned
      - waits for a reservation to end. When every way is poisoned it is answered with ``DZ_ERR_ECC`` (in the L2, a grant with the error and the full beat count, or an acknowledge for Zero). An L2 way also counts as taken while a probe job of its line is open, and an acquire whose victim is dirty waits for room in the eviction buffer
    * - Miss to a line in the eviction buffer

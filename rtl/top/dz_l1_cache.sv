@@ -213,6 +213,7 @@ module dz_l1_cache #(
   logic                           rq_lp_valid;
   logic            [ RqCount-1:0] rq_free_count;
   logic                           rq_space_q;
+  logic                           rq_lp_hold;
   logic                           zero_slot_valid;
   logic            [LineAddr-1:0] zero_slot_line;
   logic                           zero_mt_valid;
@@ -249,6 +250,7 @@ module dz_l1_cache #(
       .lp_size_o         (lp_new_size),
       .rq_lp_pending_i   (rq_lp_valid),
       .rq_space_i        (rq_space_q),
+      .lp_hold_i         (rq_lp_hold),
       .bubble_o          (bubble),
       .smb_valid_o       (smb_st_valid),
       .smb_addr_o        (smb_st_addr),
@@ -781,7 +783,6 @@ module dz_l1_cache #(
   logic                 rq_lp_upd_main;
   logic                 rq_lp_upd_lost;
   logic                 rq_lp_upd_exempt;
-  logic                 rq_lp_hold;
   logic                 rq_mp_upd_valid;
   logic [   RqBits-1:0] rq_mp_upd_idx;
   logic [          2:0] rq_mp_upd_cond;

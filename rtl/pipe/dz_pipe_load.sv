@@ -50,7 +50,7 @@ module dz_pipe_load #(
     output logic [BankBits-1:0] data_rd_bank_o,
     output logic data_rd_protect_o,  // an urgent load's pass
     input logic data_rd_gnt_i,
-    input logic data_rd_exempt_i,  // only work that the load hold lets through took the bank or port
+    input logic data_rd_exempt_i,  // a bank queue took the bank, not the main pipe
     output logic [LineAddr-1:0] smb_lk_line_o,
     output logic [BankBits-1:0] smb_lk_bank_o,
     input logic [WordBytes-1:0] smb_lk_mask_i,
@@ -90,7 +90,7 @@ module dz_pipe_load #(
     output logic rq_upd_wait_gen_o,
     output logic rq_upd_main_o,
     output logic rq_upd_lost_o,  // the pass lost its bank or the tag port
-    output logic rq_upd_exempt_o,  // and lost it only to work that the load hold lets through
+    output logic rq_upd_exempt_o,  // and lost it only to a bank queue
     // PLRU touch of a hit
     output logic touch_valid_o,
     output logic [SetBits-1:0] touch_set_o,

@@ -151,7 +151,6 @@ module dz_pipe_main #(
     // Load tag copy, lent to a scrub in its stage 1
     output logic alt_rd_en_o,
     output logic [SetBits-1:0] alt_rd_set_o,
-    output logic alt_rd_exempt_o,  // by a repair that passes the load hold
     input logic [Ways-1:0][TagBits-1:0] alt_rd_tag_i,
     input dz_pkg::dz_state_e [Ways-1:0] alt_rd_state_i,
     input logic [Ways-1:0] alt_rd_ce_i,
@@ -174,7 +173,6 @@ module dz_pipe_main #(
     output logic [SetBits-1:0] data_rd_set_o,
     output logic [Ways-1:0] data_rd_way_mask_o,
     output logic [Banks-1:0] data_rd_bank_mask_o,
-    output logic data_rd_exempt_o,  // by an operation that passes the load hold
     output logic [WayBits-1:0] data_rd_sel_way_o,  // stage 3, the way decoded
     input logic [Banks-1:0][WordBits-1:0] data_rd_data_i,
     input logic [Banks-1:0][EccWords-1:0] data_rd_poison_i,
@@ -189,6 +187,8 @@ module dz_pipe_main #(
     input logic data_wr_space_i,
     input logic fill_hold_i,  // a fill write waits too long for the bank write queues
     input logic lp_hold_i,  // hold the cache's own data-array work for an urgent load
+    input logic clear_req_i,  // registered: an urgent load waits for a clear slot
+    output logic clear_o,  // registered: stage 0 made a clear slot in the last cycle
     // MSHR file
     output logic [LineAddr-1:0] mshr_lk_line_o,
     input logic mshr_lk_hit_i,
@@ -296,7 +296,6 @@ module dz_pipe_main #(
     logic                 invalidate;  // flush or inval
     dz_st_op_e            cbo;
     logic [2:0]           source;      // error log source of a repair
-    logic                 lp_exempt;   // admitted under the load hold
   } op_t;
 
   // DECISION RECORD
@@ -447,6 +446,8 @@ module dz_pipe_main #(
       .data_wr_space_i   (data_wr_space_i),
       .fill_hold_i       (fill_hold_i),
       .lp_hold_i         (lp_hold_i),
+      .clear_req_i       (clear_req_i),
+      .clear_o           (clear_o),
       .mshr_ent_op_i     (mshr_ent_op_i),
       .s1_valid_o        (s1_valid),
       .s1_op_o           (s1_op),
@@ -699,9 +700,5 @@ module dz_pipe_main #(
   );
 
   assign ev_gen_o = ev_gen;
-
-  // Which work the load hold lets through, for the urgency bound of the replay queue
-  assign alt_rd_exempt_o  = s1_op.lp_exempt;
-  assign data_rd_exempt_o = s2_op.lp_exempt;
 
 endmodule

@@ -86,6 +86,8 @@ module dz_pipe_main_arb #(
     input logic data_wr_space_i,
     input logic fill_hold_i,  // a fill write has waited too long for the bank write queues
     input logic lp_hold_i,  // hold the cache's own data-array work for an urgent load
+    input logic clear_req_i,  // registered: an urgent load waits for a clear slot
+    output logic clear_o,  // registered: stage 0 made a clear slot in the last cycle
     input dz_mshr_pkg::dz_mshr_op_e [Mshrs-1:0] mshr_ent_op_i,
     // Stage registers
     output logic s1_valid_o,
@@ -240,8 +242,8 @@ module dz_pipe_main_arb #(
   // array or borrow the load tag port waits: replays to this pipe, AMO read halves, store drains,
   // maintenance, prefetches, repairs that have waited less than HoldLimit cycles and the timed
   // scrub. Snoops, AMO write halves (which end the lock snoops wait for), installs, WriteClean
-  // completions, touches and repairs that have waited HoldLimit cycles go on, so no snoop
-  // latency grows and the urgent load can still lose a pass to them.
+  // completions, touches and repairs that have waited HoldLimit cycles go on. Clear slots below
+  // keep these out of the urgent load's pass.
   logic own_ok;
 
   assign own_ok = !hold && !lp_hold_i;
@@ -267,6 +269,49 @@ module dz_pipe_main_arb #(
   assign scrub_ok = scrub_valid_i && !set_busy(scrub_set_i) && data_wr_space_i;
   assign repair_ok = scrub_ok && scrub_demand_i;
 
+  // SNOOP TURNS AND CLEAR SLOTS
+  // After SnoopRun snoops, a cycle in which the cache's own work could go admits no snoop. A
+  // clear slot admits nothing that claims the data banks in stage 2, and the cycle after it no
+  // repair or scrub, which would borrow the load tag port in its stage 1. The urgent load offered
+  // in the cycle after the slot reads its bank and tags in the slot's stage 2. Every clear slot
+  // restarts the snoop count, so the next slot is at most SnoopRun + 1 cycles after it.
+  localparam int unsigned SnoopRun = 3;
+
+  logic [1:0] snoop_count_q;
+  logic       clear_q;
+  logic       snoop_due;
+  logic       snoop_win;  // a snoop would win stage 0
+  logic       own_waiting;
+  logic       snoop_turn;
+  logic       clear_slot;
+  logic       claim_ok;  // an operation that claims data in stage 2 may enter
+  logic       borrow_ok;  // a repair or scrub may enter
+
+  assign snoop_due = 32'(snoop_count_q) == SnoopRun;
+  assign snoop_win = snp_ok && !inst_ok && !clean_ok && !(repair_ok && own_ok);
+  assign own_waiting = rq_ok || at_ok || drain_ok || mt_ok || pf_ok ||
+                       (scrub_ok && own_ok && !clear_q);
+  assign clear_slot = clear_req_i && !clear_q && (!snoop_win || snoop_due);
+  assign snoop_turn = snoop_win && snoop_due && own_waiting;
+  assign claim_ok = !clear_slot;
+  assign borrow_ok = !clear_slot && !clear_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snoop_count_q <= '0;
+      clear_q       <= 1'b0;
+    end else begin
+      clear_q <= clear_slot;
+      if (clear_slot || snoop_turn) begin
+        snoop_count_q <= '0;
+      end else if (snp_ready_o && !snoop_due) begin
+        snoop_count_q <= snoop_count_q + 1'b1;
+      end
+    end
+  end
+
+  assign clear_o = clear_q;
+
   logic s0_valid;
   op_t  s0_op;
 
@@ -287,13 +332,12 @@ module dz_pipe_main_arb #(
     s0_op.wdata   = at_data_i;
     s0_op.wmask   = at_mask_i;
     s0_op.at_kind = at_kind_i;
-    if (repair_ok && repair_urgent) begin
-      scrub_ready_o   = 1'b1;
-      s0_op.op        = DZ_MP_SCRUB;
-      s0_op.line      = LineAddr'(scrub_set_i);
-      s0_op.way       = scrub_way_i;
-      s0_op.source    = scrub_source_i;
-      s0_op.lp_exempt = 1'b1;
+    if (repair_ok && repair_urgent && borrow_ok) begin
+      scrub_ready_o = 1'b1;
+      s0_op.op      = DZ_MP_SCRUB;
+      s0_op.line    = LineAddr'(scrub_set_i);
+      s0_op.way     = scrub_way_i;
+      s0_op.source  = scrub_source_i;
     end else if (inst_ok) begin
       inst_ready_o     = 1'b1;
       s0_op.op         = DZ_MP_INSTALL;
@@ -302,61 +346,56 @@ module dz_pipe_main_arb #(
       s0_op.idx        = IdxBits'(inst_idx_i);
       s0_op.inst_state = inst_state_i;
       s0_op.inst_err   = inst_err_i;
-      s0_op.lp_exempt  = 1'b1;
-    end else if (repair_ok && own_ok) begin
+    end else if (repair_ok && own_ok && borrow_ok) begin
       scrub_ready_o = 1'b1;
       s0_op.op      = DZ_MP_SCRUB;
       s0_op.line    = LineAddr'(scrub_set_i);
       s0_op.way     = scrub_way_i;
       s0_op.source  = scrub_source_i;
     end else if (clean_ok) begin
-      clean_ready     = 1'b1;
-      s0_op.op        = DZ_MP_CLEAN;
-      s0_op.line      = clean_line_q[clean_pick_idx];
-      s0_op.lp_exempt = 1'b1;
-    end else if (snp_ok) begin
-      snp_ready_o     = 1'b1;
-      s0_op.op        = DZ_MP_SNOOP;
-      s0_op.line      = snp_line_i;
-      s0_op.idx       = IdxBits'(snp_slot_i);
-      s0_op.snoop     = snp_type_i;
-      s0_op.lp_exempt = 1'b1;
-    end else if (rq_ok && !(at_ok && at_write_i)) begin
+      clean_ready = 1'b1;
+      s0_op.op    = DZ_MP_CLEAN;
+      s0_op.line  = clean_line_q[clean_pick_idx];
+    end else if (snp_ok && claim_ok && !snoop_turn) begin
+      snp_ready_o = 1'b1;
+      s0_op.op    = DZ_MP_SNOOP;
+      s0_op.line  = snp_line_i;
+      s0_op.idx   = IdxBits'(snp_slot_i);
+      s0_op.snoop = snp_type_i;
+    end else if (rq_ok && claim_ok && !(at_ok && at_write_i)) begin
       // The write half of an atomic ends the lock that snoops of its line wait for, so it goes
       // ahead of replays
       rq_ready_o = 1'b1;
       s0_op.op   = DZ_MP_LOAD;
       s0_op.line = rq_line_i;
       s0_op.idx  = IdxBits'(rq_idx_i);
-    end else if (at_ok) begin
-      at_ready_o      = 1'b1;
-      s0_op.op        = at_write_i ? DZ_MP_AMO_WR : DZ_MP_AMO_RD;
-      s0_op.line      = at_line_i;
-      s0_op.at_write  = at_write_i;
-      s0_op.lp_exempt = at_write_i;
-    end else if (drain_ok) begin
+    end else if (at_ok && claim_ok) begin
+      at_ready_o     = 1'b1;
+      s0_op.op       = at_write_i ? DZ_MP_AMO_WR : DZ_MP_AMO_RD;
+      s0_op.line     = at_line_i;
+      s0_op.at_write = at_write_i;
+    end else if (drain_ok && claim_ok) begin
       drain_ready_o = 1'b1;
       s0_op.op      = DZ_MP_DRAIN;
       s0_op.line    = drain_line_i;
       s0_op.idx     = IdxBits'(drain_idx_i);
-    end else if (mt_ok) begin
+    end else if (mt_ok && claim_ok) begin
       mt_ready_o       = 1'b1;
       s0_op.op         = mt_op_i;
       s0_op.line       = mt_line_i;
       s0_op.way        = mt_way_i;
       s0_op.invalidate = mt_invalidate_i;
       s0_op.cbo        = mt_cbo_i;
-    end else if (pf_ok) begin
+    end else if (pf_ok && claim_ok) begin
       pf_ready_o = 1'b1;
       s0_op.op   = DZ_MP_PREFETCH;
       s0_op.line = pf_line_i;
     end else if (touch_ok) begin
-      touch_q_pop     = 1'b1;
-      s0_op.op        = DZ_MP_TOUCH;
-      s0_op.line      = LineAddr'(touch_q_set);
-      s0_op.way       = touch_q_way;
-      s0_op.lp_exempt = 1'b1;
-    end else if (scrub_ok && own_ok) begin
+      touch_q_pop = 1'b1;
+      s0_op.op    = DZ_MP_TOUCH;
+      s0_op.line  = LineAddr'(touch_q_set);
+      s0_op.way   = touch_q_way;
+    end else if (scrub_ok && own_ok && borrow_ok) begin
       scrub_ready_o = 1'b1;
       s0_op.op      = DZ_MP_SCRUB;
       s0_op.line    = LineAddr'(scrub_set_i);
@@ -424,15 +463,51 @@ module dz_pipe_main_arb #(
   // Under the load hold only installs, WriteClean completions, snoops, AMO write halves, touches
   // and repairs that have waited HoldLimit cycles enter
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   lp_hold_i && s0_valid |-> s0_op.lp_exempt)
-  else $error("dz_pipe_main_arb: operation %0d entered stage 0 under the load hold", s0_op.op);
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   s0_valid && s0_op.lp_exempt |-> (s0_op.op == DZ_MP_INSTALL) ||
+                   lp_hold_i && s0_valid |-> (s0_op.op == DZ_MP_INSTALL) ||
                    (s0_op.op == DZ_MP_CLEAN) || (s0_op.op == DZ_MP_SNOOP) ||
                    (s0_op.op == DZ_MP_AMO_WR) || (s0_op.op == DZ_MP_TOUCH) ||
-                   (scrub_ready_o && repair_urgent))
-  else $error("dz_pipe_main_arb: operation %0d marked as passing the load hold", s0_op.op);
+                   ((s0_op.op == DZ_MP_SCRUB) && repair_urgent))
+  else $error("dz_pipe_main_arb: operation %0d entered stage 0 under the load hold", s0_op.op);
+
+  // Clear slots: only installs, WriteClean completions and touches, none of which claims data in
+  // stage 2, and no scrub in the cycle after, seen from stage 1 and its registered slot mark
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   clear_q && s1_valid_q |-> (s1_op_q.op == DZ_MP_INSTALL) ||
+                   (s1_op_q.op == DZ_MP_CLEAN) || (s1_op_q.op == DZ_MP_TOUCH))
+  else $error("dz_pipe_main_arb: operation %0d claims data in a clear slot", s1_op_q.op);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   $past(clear_q) && s1_valid_q |-> s1_op_q.op != DZ_MP_SCRUB)
+  else $error("dz_pipe_main_arb: scrub or repair in the cycle after a clear slot");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) clear_q |-> !clear_slot)
+  else $error("dz_pipe_main_arb: two clear slots in a row");
+
+  // Snoop turns: no fourth snoop in a row while the cache's own work could enter
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   snp_ready_o && own_waiting |->
+                   !($past(snp_ready_o, 1) && $past(snp_ready_o, 2) && $past(snp_ready_o, 3)))
+  else $error("dz_pipe_main_arb: four snoops in a row while own work waited");
+
+  // A clear request waits at most SnoopRun cycles for its slot, outside the cycle after a slot
+  logic       clear_waiting;
+  logic [2:0] clear_wait_q;
+
+  assign clear_waiting = clear_req_i && !clear_q && !clear_slot;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clear_wait_q <= '0;
+    end else if (!clear_waiting) begin
+      clear_wait_q <= '0;
+    end else if (clear_wait_q != '1) begin
+      clear_wait_q <= clear_wait_q + 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   clear_waiting |-> 32'(clear_wait_q) < SnoopRun)
+  else $error("dz_pipe_main_arb: clear request waited more than %0d cycles", SnoopRun);
 
   // A held source waits for the data-array claims of stages 1 and 2 to end and for the bank write
   // queues to drain below their fill limit, at most 4 entries each, and then for its set. A

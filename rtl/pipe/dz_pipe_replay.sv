@@ -39,7 +39,7 @@ module dz_pipe_replay #(
     input  logic                 lp_upd_wait_gen_i,
     input  logic                 lp_upd_main_i,
     input  logic                 lp_upd_lost_i,        // the pass lost its bank or tag port
-    input  logic                 lp_upd_exempt_i,      // only to work the load hold lets through
+    input  logic                 lp_upd_exempt_i,      // only to a bank queue
     // Result of a replayed load in main pipe stage 3
     input  logic                 mp_upd_valid_i,
     input  logic [  IdxBits-1:0] mp_upd_idx_i,
@@ -69,6 +69,8 @@ module dz_pipe_replay #(
     output logic [          2:0] mp_issue_size_o,
     // Main-pipe hold for a load that lost its bank twice in a row
     output logic                 lp_hold_o,
+    output logic                 clear_req_o,          // registered: an urgent load is ready
+    input  logic                 clear_i,              // registered: the last cycle was a clear slot
     // Wake-up events
     input  logic                 mshr_free_valid_i,    // main pipe freed an MSHR
     input  logic [ WaitBits-1:0] mshr_free_idx_i,
@@ -237,7 +239,7 @@ module dz_pipe_replay #(
   // ISSUE SELECTION
   // Round robin over the ready entries of each pipe. An offer the pipe refuses is kept until it is
   // taken, so the turn moves only with an issue and a ready entry waits for at most Entries - 1
-  // issues of other entries of its kind to its pipe.
+  // issues of other entries of its kind to its pipe. Urgent offers are the exception below.
   logic [Entries-1:0] lp_ready_vec;
   logic [Entries-1:0] mp_ready_vec;
   logic [Entries-1:0] lp_pick;
@@ -260,17 +262,18 @@ module dz_pipe_replay #(
 
   // URGENT LOADS
   // While an entry is urgent the main pipe admits none of the cache's own work that reads the
-  // data array. An urgent entry is offered only once that hold has been up for two cycles,
-  // because stage 0 of the main pipe in the two cycles before the load's stage 1 decides who owns
-  // its bank and its tag port. Urgent entries then go ahead of every other load, in turn among
-  // themselves. The hold stays up while the load is in the pipe, so a store drain or other work
-  // cannot fill its bank queue to the fill mark in between two passes.
+  // data array. An urgent entry is offered only in the cycle after a clear slot, in which no
+  // main-pipe operation can take its bank or its tag port, and one per slot. Urgent entries go
+  // ahead of every other load, in turn among themselves. An offer refused for a bubble is not
+  // kept, and the entry waits for the next slot. The hold stays up while the load is in the pipe,
+  // so a store drain or other work cannot fill its bank queue to the fill mark between passes.
   logic [Entries-1:0] urgent_ready_vec;
   logic [Entries-1:0] normal_ready_vec;
+  logic [Entries-1:0] urgent_taken;
+  logic [Entries-1:0] urgent_back;  // returns ready and urgent from a lost pass
   logic               lp_hold_q;
-  logic               armed_q;
+  logic               clear_req_q;
   logic               urgent_offer;
-  logic               urgent_keep_q;
   logic [Entries-1:0] urgent_pick;
   logic [IdxBits-1:0] urgent_idx;
   logic [Entries-1:0] normal_pick;
@@ -279,27 +282,36 @@ module dz_pipe_replay #(
 
   assign urgent_ready_vec = lp_ready_vec & urgent_q;
   assign normal_ready_vec = lp_ready_vec & ~urgent_q;
-  assign urgent_offer     = armed_q && (urgent_ready_vec != '0);
+  assign urgent_offer     = clear_i && (urgent_ready_vec != '0);
+  assign urgent_taken     = (urgent_offer && lp_issue_ready_i) ? urgent_pick : '0;
+
+  // The request of the next cycle is built here from this cycle's entries and results, so the
+  // main pipe gets it from a register: the hold is up and an urgent entry is ready.
+  for (genvar entry = 0; entry < Entries; entry++) begin : gen_urgent_back
+    assign urgent_back[entry] = lp_upd_valid_i && (32'(lp_upd_idx_i) == entry) &&
+                                lp_upd_lost_i && lost_q[entry];
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      lp_hold_q <= 1'b0;
-      armed_q   <= 1'b0;
+      lp_hold_q   <= 1'b0;
+      clear_req_q <= 1'b0;
     end else begin
-      lp_hold_q <= (urgent_q != '0);
-      armed_q   <= lp_hold_q && (urgent_q != '0);
+      lp_hold_q   <= (urgent_q != '0);
+      clear_req_q <= (urgent_q != '0) && (((urgent_ready_vec & ~urgent_taken) | urgent_back) != '0);
     end
   end
 
-  assign lp_hold_o = lp_hold_q;
+  assign lp_hold_o   = lp_hold_q;
+  assign clear_req_o = clear_req_q;
 
   dz_rr_arb #(
       .N(Entries)
   ) u_urgent_arb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .req_i      (armed_q ? urgent_ready_vec : '0),
-      .hold_i     (urgent_keep_q),
+      .req_i      (clear_i ? urgent_ready_vec : '0),
+      .hold_i     (1'b0),
       .gnt_o      (urgent_pick),
       .gnt_index_o(urgent_idx),
       .gnt_valid_o()
@@ -336,13 +348,11 @@ module dz_pipe_replay #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      lp_keep_q     <= 1'b0;
-      urgent_keep_q <= 1'b0;
-      mp_keep_q     <= 1'b0;
+      lp_keep_q <= 1'b0;
+      mp_keep_q <= 1'b0;
     end else begin
-      lp_keep_q     <= urgent_offer ? lp_keep_q : (normal_valid && !lp_issue_ready_i);
-      urgent_keep_q <= urgent_offer && !lp_issue_ready_i;
-      mp_keep_q     <= mp_issue_valid_o && !mp_issue_ready_i;
+      lp_keep_q <= urgent_offer ? lp_keep_q : (normal_valid && !lp_issue_ready_i);
+      mp_keep_q <= mp_issue_valid_o && !mp_issue_ready_i;
     end
   end
 
@@ -606,8 +616,9 @@ module dz_pipe_replay #(
     else $error("dz_pipe_replay: entry %0d issued before an older load of its core word", entry);
   end
 
-  // Bounded wait: issues or wake-ups of other entries while an entry is ready or waiting. Urgent
-  // loads pass the others, so a load is counted only against loads of its own kind.
+  // Bounded wait: issues or wake-ups of other entries while an entry is ready or waiting, until it
+  // is offered. Urgent loads pass the others, so a load is counted only against loads of its own
+  // kind.
   for (genvar entry = 0; entry < Entries; entry++) begin : gen_fair
     logic [CountBits-1:0] lp_passed_q;
     logic [CountBits-1:0] mp_passed_q;
@@ -619,7 +630,7 @@ module dz_pipe_replay #(
         mp_passed_q  <= '0;
         any_passed_q <= '0;
       end else begin
-        if (!lp_ready_vec[entry]) begin
+        if (!lp_ready_vec[entry] || (lp_issue_valid_o && lp_pick[entry])) begin
           lp_passed_q <= '0;
         end else if (lp_issue_valid_o && lp_issue_ready_i && !lp_pick[entry] &&
                      (urgent_offer == urgent_q[entry])) begin
@@ -670,51 +681,62 @@ module dz_pipe_replay #(
   else $error("dz_pipe_replay: a new load that lost its bank was not queued ready");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   lp_issue_valid_o && urgent_q[lp_issue_idx_o] |-> armed_q)
-  else $error("dz_pipe_replay: urgent entry offered before the main pipe was held");
+                   lp_issue_valid_o && urgent_q[lp_issue_idx_o] |-> clear_i)
+  else $error("dz_pipe_replay: urgent entry offered outside the cycle after a clear slot");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   armed_q && (urgent_ready_vec != '0) |-> lp_issue_valid_o &&
-                   urgent_q[lp_issue_idx_o])
-  else $error("dz_pipe_replay: urgent entry not offered first");
+                   clear_i |-> lp_issue_valid_o && urgent_q[lp_issue_idx_o])
+  else $error("dz_pipe_replay: clear slot not used by an urgent entry");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) armed_q |-> lp_hold_q && $past(lp_hold_q))
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   lp_issue_urgent_o |-> lp_hold_q && $past(lp_hold_q))
   else $error("dz_pipe_replay: urgent entry offered without two held cycles before it");
 
-  // Urgency bound. The count leaves out the cycles in which the entry is ready and armed and
-  // stage 0 takes another urgent load or a bubble, and the three cycles of each pass that lost
-  // only to work the load hold lets through (a snoop with data, an AMO write half, a repair that
-  // has waited 8 cycles or a bank queue at its fill mark). What is left is the two cycles before
-  // the entry is armed and the pass that keeps its bank, so a pass lost to held work, or an
-  // armed entry left waiting, shows at once.
-  localparam int unsigned PassCycles = 3;
-  localparam int unsigned UrgentLimit = 2 + PassCycles;
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   clear_req_o == (lp_hold_q && (urgent_ready_vec != '0)))
+  else $error("dz_pipe_replay: clear request out of step with the ready urgent entries");
+
+  // Urgency bound. An urgent entry asks for a clear slot one cycle after it turns urgent, gets
+  // it within three more cycles (SnoopRun snoops of the main pipe), is offered in the next cycle
+  // and returns its result two cycles later. Each pass lost to a bank queue at its fill mark
+  // costs LostCost cycles more (result, request, three cycles of waiting, offer, stage 1). A
+  // refused offer, or an offer to another urgent entry while this one is ready, costs OfferCost
+  // cycles (the slot after it comes at most SnoopRun + 1 cycles later). Anything else that takes
+  // an urgent pass shows at once.
+  localparam int unsigned UrgentLimit = 8;
+  localparam int unsigned LostCost = 7;
+  localparam int unsigned OfferCost = 4;
 
   for (genvar entry = 0; entry < Entries; entry++) begin : gen_urgent_bound
     logic [15:0] urgent_cycles_q;
-    logic        passed_over;
-    logic        excused;
+    logic [15:0] allowed_q;
+    logic        offer_lost;
+    logic        pass_excused;
 
-    assign passed_over = lp_ready_vec[entry] && urgent_offer &&
-                         !(lp_issue_ready_i && lp_pick[entry]);
-    assign excused = lp_upd_valid_i && (32'(lp_upd_idx_i) == entry) && lp_upd_exempt_i;
+    assign offer_lost = urgent_q[entry] && lp_ready_vec[entry] && urgent_offer &&
+                        !(lp_pick[entry] && lp_issue_ready_i);
+    assign pass_excused = lp_upd_valid_i && (32'(lp_upd_idx_i) == entry) && lp_upd_exempt_i;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         urgent_cycles_q <= '0;
+        allowed_q       <= 16'(UrgentLimit);
       end else if (!urgent_q[entry]) begin
         urgent_cycles_q <= '0;
-      end else if (excused) begin
-        urgent_cycles_q <= urgent_cycles_q + 1'b1 - 16'(PassCycles);
-      end else if (!passed_over && (urgent_cycles_q != '1)) begin
-        urgent_cycles_q <= urgent_cycles_q + 1'b1;
+        allowed_q       <= 16'(UrgentLimit);
+      end else begin
+        if (urgent_cycles_q != '1) begin
+          urgent_cycles_q <= urgent_cycles_q + 1'b1;
+        end
+        allowed_q <= allowed_q + (offer_lost ? 16'(OfferCost) : '0) +
+                     (pass_excused ? 16'(LostCost) : '0);
       end
     end
 
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     urgent_q[entry] |-> 32'(urgent_cycles_q) < UrgentLimit)
-    else $error("dz_pipe_replay: entry %0d urgent for %0d cycles beyond its exempt losses",
-                entry, urgent_cycles_q);
+                     urgent_q[entry] |-> urgent_cycles_q < allowed_q)
+    else $error("dz_pipe_replay: entry %0d urgent for %0d cycles, %0d allowed",
+                entry, urgent_cycles_q, allowed_q);
   end
 `endif
 

@@ -310,7 +310,6 @@ module dz_l1_cache #(
   logic      [SetBits-1:0]              lp_tag_rd_set;
   logic                                 alt_rd_en;
   logic      [SetBits-1:0]              alt_rd_set;
-  logic                                 alt_rd_exempt;
   logic                                 mt_rd_en;
   logic      [SetBits-1:0]              mt_rd_set;
   logic      [   Ways-1:0][TagBits-1:0] mt_rd_tag;
@@ -430,7 +429,6 @@ module dz_l1_cache #(
   logic [ SetBits-1:0]               mp_rd_set;
   logic [    Ways-1:0]               mp_rd_ways;
   logic [   Banks-1:0]               mp_rd_banks;
-  logic                              mp_rd_exempt;
   logic [ WayBits-1:0]               mp_rd_sel_way;
   logic                              fill_hold;
   logic [   Banks-1:0][WordBits-1:0] mp_rd_data;
@@ -494,13 +492,13 @@ module dz_l1_cache #(
       .wq_empty_o       ()
   );
 
-  // A load pass that only work passing the load hold took from it: a main-pipe read and a tag
-  // port borrow of such work, or its bank queue at the fill mark. The replay queue leaves these
+  // A load pass lost neither to a main-pipe read nor to a tag port borrow, so to a bank queue.
+  // An urgent load gives way only to a queue at its fill mark, and the replay queue leaves those
   // passes out of its urgency bound.
   logic ld_mp_taken;
 
   assign ld_mp_taken  = mp_rd_en && mp_rd_banks[ld_rd_bank];
-  assign ld_rd_exempt = (!ld_mp_taken || mp_rd_exempt) && (!alt_rd_en || alt_rd_exempt);
+  assign ld_rd_exempt = !ld_mp_taken && !alt_rd_en;
 
   // MSHR FILE, EVICTION BUFFER, SNOOP UNIT, BYPASS AND ACE MASTER
   logic                        [            Mshrs-1:0]               mshr_valid;
@@ -783,6 +781,8 @@ module dz_l1_cache #(
   logic                 rq_lp_upd_main;
   logic                 rq_lp_upd_lost;
   logic                 rq_lp_upd_exempt;
+  logic                 rq_clear_req;
+  logic                 mp_clear;
   logic                 rq_mp_upd_valid;
   logic [   RqBits-1:0] rq_mp_upd_idx;
   logic [          2:0] rq_mp_upd_cond;
@@ -867,6 +867,8 @@ module dz_l1_cache #(
       .mp_issue_line_o    (rq_mp_line),
       .mp_issue_size_o    (),
       .lp_hold_o          (rq_lp_hold),
+      .clear_req_o        (rq_clear_req),
+      .clear_i            (mp_clear),
       .mshr_free_valid_i  (mshr_done_valid),
       .mshr_free_idx_i    (WaitBits'(mshr_done_idx)),
       .mshr_free_gen_i    (mshr_done_gen),
@@ -1442,7 +1444,6 @@ module dz_l1_cache #(
       .tag_rd_syndrome_i  (mt_rd_syndrome),
       .alt_rd_en_o        (alt_rd_en),
       .alt_rd_set_o       (alt_rd_set),
-      .alt_rd_exempt_o    (alt_rd_exempt),
       .alt_rd_tag_i       (lt_rd_tag),
       .alt_rd_state_i     (lt_rd_state),
       .alt_rd_ce_i        (lt_rd_ce),
@@ -1463,7 +1464,6 @@ module dz_l1_cache #(
       .data_rd_set_o      (mp_rd_set),
       .data_rd_way_mask_o (mp_rd_ways),
       .data_rd_bank_mask_o(mp_rd_banks),
-      .data_rd_exempt_o   (mp_rd_exempt),
       .data_rd_sel_way_o  (mp_rd_sel_way),
       .data_rd_data_i     (mp_rd_data),
       .data_rd_poison_i   (mp_rd_poison),
@@ -1478,6 +1478,8 @@ module dz_l1_cache #(
       .data_wr_space_i    (mp_wr_space),
       .fill_hold_i        (fill_hold),
       .lp_hold_i          (rq_lp_hold),
+      .clear_req_i        (rq_clear_req),
+      .clear_o            (mp_clear),
       .mshr_lk_line_o     (mshr_mp_lk_line),
       .mshr_lk_hit_i      (mshr_mp_lk_hit),
       .mshr_lk_idx_i      (mshr_mp_lk_idx),

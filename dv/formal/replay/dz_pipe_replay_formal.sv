@@ -23,7 +23,8 @@ module dz_pipe_replay_formal #(
     input logic       upd_wait_idx_i,
     input logic       upd_main_i,
     input logic       upd_lost_i,          // the load pipe's pass lost its bank
-    input logic       upd_exempt_i,        // only to work the load hold lets through
+    input logic       upd_exempt_i,        // only to a bank queue
+    input logic       slot_i,              // the main pipe may make a clear slot
     input logic       mshr_free_valid_i,
     input logic       mshr_free_idx_i,
     input logic       mshr_free_err_i,
@@ -67,6 +68,8 @@ module dz_pipe_replay_formal #(
   logic [CountBits-1:0]      free_count;
   logic                      lp_hold;
   logic                      lp_issue_urgent;
+  logic                      clear_req;
+  logic                      clear_q;
 
   logic                      lp_upd_valid;
   logic                      mp_upd_valid;
@@ -127,6 +130,8 @@ module dz_pipe_replay_formal #(
       .mp_issue_line_o    (),
       .mp_issue_size_o    (),
       .lp_hold_o          (lp_hold),
+      .clear_req_o        (clear_req),
+      .clear_i            (clear_q),
       .mshr_free_valid_i  (mshr_free_valid_i),
       .mshr_free_idx_i    (mshr_free_idx_i),
       .mshr_free_gen_i    (1'b0),
@@ -145,6 +150,15 @@ module dz_pipe_replay_formal #(
       .free_count_o       (free_count),
       .empty_o            ()
   );
+
+  // The main pipe makes a clear slot when asked, never two in a row, at any time the solver picks
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clear_q <= 1'b0;
+    end else begin
+      clear_q <= clear_req && !clear_q && slot_i;
+    end
+  end
 
   logic lp_fire;
   logic mp_fire;
@@ -491,8 +505,8 @@ module dz_pipe_replay_formal #(
 
   // BOUNDED WAIT
   // Issues of other entries of its kind (urgent or not) to a pipe while the tracked request is
-  // ready for it, and wake-ups of other waiters while it waits for a free MSHR, never reach
-  // Entries. A ready entry keeps its kind, because only a result changes it.
+  // ready for it and until it is offered, and wake-ups of other waiters while it waits for a free
+  // MSHR, never reach Entries. A ready entry keeps its kind, because only a result changes it.
   logic                 trk_lp_ready;
   logic                 trk_mp_ready;
   logic                 trk_any_wait;
@@ -514,7 +528,7 @@ module dz_pipe_replay_formal #(
       mp_passed_q  <= '0;
       any_passed_q <= '0;
     end else begin
-      if (!trk_lp_ready) begin
+      if (!trk_lp_ready || (lp_issue_valid && lp_issue_idx == trk_idx_q)) begin
         lp_passed_q <= '0;
       end else if (lp_fire && lp_issue_idx != trk_idx_q && lp_fire_urgent == trk_urgent) begin
         lp_passed_q <= lp_passed_q + 1'b1;
@@ -552,7 +566,7 @@ module dz_pipe_replay_formal #(
 
   assign trk_lp_above = trk_urgent ? u_dut.u_urgent_arb.above_last_q : u_dut.u_lp_arb.above_last_q;
   assign trk_lp_last  = trk_urgent ? u_dut.u_urgent_arb.last_gnt_q : u_dut.u_lp_arb.last_gnt_q;
-  assign trk_lp_keep  = trk_urgent ? u_dut.urgent_keep_q : u_dut.lp_keep_q;
+  assign trk_lp_keep  = trk_urgent ? 1'b0 : u_dut.lp_keep_q;
 
   logic [CountBits:0] lp_budget;
   logic [CountBits:0] mp_budget;
@@ -585,10 +599,6 @@ module dz_pipe_replay_formal #(
       end
       if (u_dut.lp_keep_q) begin
         lp_held_ready : assert ((u_dut.u_lp_arb.last_gnt_q & u_dut.normal_ready_vec) != '0);
-      end
-      if (u_dut.urgent_keep_q) begin
-        urgent_held_ready : assert ((u_dut.u_urgent_arb.last_gnt_q & u_dut.urgent_ready_vec) != '0);
-        urgent_held_armed : assert (u_dut.armed_q);
       end
       if (u_dut.mp_keep_q) begin
         mp_held_ready : assert ((u_dut.u_mp_arb.last_gnt_q & u_dut.mp_ready_vec) != '0);
@@ -624,10 +634,11 @@ module dz_pipe_replay_formal #(
   end
 
   // URGENT LOADS
-  // An urgent entry is offered only while armed, armed means the main pipe was held in this cycle
-  // and the one before, and an armed urgent entry goes ahead of every other load. The hold stays
-  // up while an entry is urgent, whether it waits or is in the load pipe. An entry turns urgent
-  // only at a load-pipe result that reports a lost pass when its previous pass lost too.
+  // An urgent entry is offered only in the cycle after a clear slot, after two held cycles, and
+  // then ahead of every other load, and every clear slot is used. The clear request is up exactly
+  // while the hold is up and an urgent entry is ready. The hold stays up while an entry is
+  // urgent, whether it waits or is in the load pipe. An entry turns urgent only at a load-pipe
+  // result that reports a lost pass when its previous pass lost too.
   logic               lp_hold_past_q;
   logic [Entries-1:0] urgent_past_q;
   logic [Entries-1:0] second_loss_q;
@@ -650,14 +661,13 @@ module dz_pipe_replay_formal #(
   always_comb begin
     if (!init_q) begin
       if (lp_issue_valid && u_dut.urgent_q[lp_issue_idx]) begin
-        urgent_only_armed : assert (u_dut.armed_q);
+        urgent_after_clear : assert (clear_q);
+        urgent_held : assert (lp_hold && lp_hold_past_q);
       end
-      if (u_dut.armed_q && u_dut.urgent_ready_vec != '0) begin
-        urgent_first : assert (lp_issue_valid && u_dut.urgent_q[lp_issue_idx]);
+      if (clear_q) begin
+        clear_used : assert (lp_issue_valid && u_dut.urgent_q[lp_issue_idx]);
       end
-      if (u_dut.armed_q) begin
-        armed_held : assert (lp_hold && lp_hold_past_q);
-      end
+      clear_request : assert (clear_req == (lp_hold && u_dut.urgent_ready_vec != '0));
       urgent_marked : assert (lp_issue_urgent == (lp_issue_valid && u_dut.urgent_q[lp_issue_idx]));
     end
   end
@@ -697,7 +707,7 @@ module dz_pipe_replay_formal #(
       wake_at_registration : cover (trk_missed_q && trk_live_q);
       tracked_replayed : cover (trk_live_q && trk_upd && !upd_done_i && free_count == '0);
       tracked_passed : cover (lp_passed_q == CountBits'(Entries - 1));
-      urgent_passes : cover (trk_lp_ready && trk_urgent && !u_dut.armed_q
+      urgent_passes : cover (trk_lp_ready && trk_urgent && !clear_q
                              && lp_issue_valid && !u_dut.urgent_q[lp_issue_idx]);
       urgent_ahead : cover (lp_fire && lp_fire_urgent && u_dut.normal_ready_vec != '0);
       younger_released : cover (yng_live_q && trk_upd && upd_done_i

@@ -50,8 +50,9 @@ module dz_pipe_replay_sva #(
     input logic [  Entries-1:0]              lp_ready_vec,
     input logic [  Entries-1:0]              lost_q,
     input logic [  Entries-1:0]              urgent_q,
-    input logic                              armed_q,
-    input logic                              lp_hold_o
+    input logic                              lp_hold_o,
+    input logic                              clear_req_o,
+    input logic                              clear_i
 );
 
   import dz_pipe_pkg::*;
@@ -167,21 +168,27 @@ module dz_pipe_replay_sva #(
   assert property (mp_fire |-> valid_q[mp_issue_idx_o] && !in_pipe_q[mp_issue_idx_o])
   else $error("dz_pipe_replay_sva: entry %0d issued while in a pipe", mp_issue_idx_o);
 
-  // Urgent loads: offered only while armed and then ahead of every other load, armed only after
-  // two held cycles, and the hold kept while any entry is urgent
-  replay_urgent_only_armed :
-  assert property (lp_issue_valid_o && urgent_q[lp_issue_idx_o] |-> armed_q)
-  else $error("dz_pipe_replay_sva: urgent entry %0d offered while not armed", lp_issue_idx_o);
-
-  replay_urgent_first :
-  assert property (armed_q && (lp_ready_vec & urgent_q) != '0 |->
-                   lp_issue_valid_o && urgent_q[lp_issue_idx_o])
-  else $error("dz_pipe_replay_sva: entry %0d offered ahead of an armed urgent entry",
+  // Urgent loads: offered only in the cycle after a clear slot and then ahead of every other
+  // load, after two held cycles, a clear slot asked for from registers while the hold is up and
+  // an urgent entry is ready, and the hold kept while any entry is urgent
+  replay_urgent_after_clear :
+  assert property (lp_issue_valid_o && urgent_q[lp_issue_idx_o] |-> clear_i)
+  else $error("dz_pipe_replay_sva: urgent entry %0d offered outside the cycle after a clear slot",
               lp_issue_idx_o);
 
-  replay_armed_held :
-  assert property (armed_q |-> lp_hold_o && $past(lp_hold_o))
-  else $error("dz_pipe_replay_sva: armed without two held cycles");
+  replay_urgent_first :
+  assert property (clear_i && (lp_ready_vec & urgent_q) != '0 |->
+                   lp_issue_valid_o && urgent_q[lp_issue_idx_o])
+  else $error("dz_pipe_replay_sva: entry %0d offered ahead of an urgent entry after a clear slot",
+              lp_issue_idx_o);
+
+  replay_urgent_held :
+  assert property (lp_issue_urgent_o |-> lp_hold_o && $past(lp_hold_o))
+  else $error("dz_pipe_replay_sva: urgent entry offered without two held cycles");
+
+  replay_clear_request :
+  assert property (clear_req_o == (lp_hold_o && (lp_ready_vec & urgent_q) != '0))
+  else $error("dz_pipe_replay_sva: clear request out of step with the ready urgent entries");
 
   replay_hold_while_urgent :
   assert property (urgent_q != '0 |=> lp_hold_o)
@@ -285,6 +292,7 @@ bind dz_pipe_replay dz_pipe_replay_sva #(
     .lp_ready_vec      (lp_ready_vec),
     .lost_q            (lost_q),
     .urgent_q          (urgent_q),
-    .armed_q           (armed_q),
-    .lp_hold_o         (lp_hold_o)
+    .lp_hold_o         (lp_hold_o),
+    .clear_req_o       (clear_req_o),
+    .clear_i           (clear_i)
 );

@@ -34,6 +34,9 @@ module tb_pipe_replay;
   logic                 lp_upd_lost;
   logic                 lp_hold;
   logic                 lp_urgent;
+  logic                 clear_req;
+  logic                 clear_q = 1'b0;
+  logic                 slot_block = 1'b0;
   logic                 mp_upd_valid;
   logic [IdxBits-1:0]   mp_upd_idx;
   logic [2:0]           mp_upd_cond;
@@ -109,6 +112,8 @@ module tb_pipe_replay;
       .mp_issue_line_o   (),
       .mp_issue_size_o   (),
       .lp_hold_o         (lp_hold),
+      .clear_req_o       (clear_req),
+      .clear_i           (clear_q),
       .mshr_free_valid_i (free_valid),
       .mshr_free_idx_i   (free_idx),
       .mshr_free_gen_i   (free_gen),
@@ -409,48 +414,63 @@ module tb_pipe_replay;
     end
 
     // A load whose first pass (its allocation) and first replayed pass both lose their bank
-    // becomes urgent. The main-pipe hold rises two cycles after that result, the load is offered
-    // one cycle later still, ahead of a waiting load whose offer the load pipe keeps refusing, and
-    // the hold falls two cycles after the result of a granted pass.
+    // becomes urgent. The main-pipe hold and the clear request rise two cycles after that result.
+    // The load is offered only in the cycle after a clear slot, ahead of a waiting load whose
+    // offer the load pipe keeps refusing. A refused urgent offer is not kept and waits for the
+    // next slot. The hold falls two cycles after the result of a granted pass.
     lp_log.delete();
     lp_lose[13] = 2;
     alloc_at(13, DZ_RQ_READY, 0, 1'b0, PaBits'(13) << 6);
     alloc_lost = 1'b1;
     step();
     wait_lost(13, 6);
-    if (lp_hold) begin
-      fail("main-pipe hold raised one cycle after the lost pass");
+    if (lp_hold || clear_req) begin
+      fail("main-pipe hold or clear request raised one cycle after the lost pass");
     end
     if (lp_valid) begin
       fail("urgent load offered one cycle after the lost pass");
     end
     alloc_at(14, DZ_RQ_READY, 0, 1'b0, PaBits'(14) << 6);
-    lp_refuse = 1'b1;
+    lp_refuse  = 1'b1;
+    slot_block = 1'b1;
     step();
-    if (!lp_hold) begin
-      fail("main-pipe hold not raised two cycles after the lost pass");
+    if (!lp_hold || !clear_req) begin
+      fail("main-pipe hold or clear request not raised two cycles after the lost pass");
     end
     if (!lp_valid || (lp_tag != TagBits'(14)) || lp_urgent) begin
-      fail("waiting load not offered while the urgent load is not yet armed");
+      fail("waiting load not offered while the urgent load waits for its clear slot");
+    end
+    step();
+    if (!lp_valid || (lp_tag != TagBits'(14)) || lp_urgent || !clear_req) begin
+      fail("urgent load offered, or its request dropped, before a clear slot");
+    end
+    slot_block = 1'b0;
+    step();
+    if (!lp_valid || (lp_tag != TagBits'(13)) || !lp_urgent) begin
+      fail("urgent load not offered ahead of the waiting load after a clear slot");
+    end
+    step();
+    if (!lp_valid || (lp_tag != TagBits'(14)) || lp_urgent || !clear_req) begin
+      fail("refused urgent offer kept, or its next clear slot not asked for");
     end
     step();
     if (!lp_valid || (lp_tag != TagBits'(13)) || !lp_urgent) begin
-      fail("armed urgent load not offered ahead of the waiting load");
-    end
-    step();
-    if (!lp_valid || (lp_tag != TagBits'(13)) || !lp_urgent) begin
-      fail("urgent load not offered again after a bubble");
+      fail("urgent load not offered again after the next clear slot");
     end
     lp_refuse = 1'b0;
 
-    // Its second urgent pass loses too. The hold stays up, so it is offered again, as urgent, as
-    // soon as it is ready.
-    wait_lost(13, 4);
-    if (!lp_hold) begin
-      fail("main-pipe hold dropped after a lost urgent pass");
+    // Its second urgent pass loses too. The hold stays up and the clear request rises in the
+    // cycle after the result, so the load is offered, as urgent, one cycle later.
+    wait_lost(13, 6);
+    if (!lp_hold || !clear_req) begin
+      fail("main-pipe hold or clear request dropped after a lost urgent pass");
     end
+    if (lp_valid) begin
+      fail("urgent load offered without a clear slot after its lost pass");
+    end
+    step();
     if (!lp_valid || (lp_tag != TagBits'(13)) || !lp_urgent) begin
-      fail("urgent load not offered in the cycle after its lost pass");
+      fail("urgent load not offered in the cycle after its clear slot");
     end
 
     // The third pass is granted and the hold ends two cycles after its result
@@ -497,12 +517,12 @@ module tb_pipe_replay;
     end
     wait_lost(9, 6);
     step();
-    if (!lp_hold) begin
-      fail("main-pipe hold not raised after the second lost pass in a row");
+    if (!lp_hold || !clear_req) begin
+      fail("main-pipe hold or clear request not raised after the second lost pass in a row");
     end
     step();
     if (!lp_valid || (lp_tag != TagBits'(9)) || !lp_urgent) begin
-      fail("load not offered as urgent after its second lost pass in a row");
+      fail("load not offered as urgent after its second lost pass in a row and a clear slot");
     end
     wait_done(9, 6);
     repeat (6) step();
@@ -547,6 +567,11 @@ module tb_pipe_replay;
   end
 
   assign lp_ready = lp_valid && !lp_refuse;
+
+  // Main-pipe stage 0: a clear slot for each request, never two in a row, unless held off
+  always @(posedge clk) begin
+    clear_q <= rst_n && clear_req && !clear_q && !slot_block;
+  end
 
   // Tags taken by the load pipe, in order
   int lp_log[$];

@@ -270,11 +270,14 @@ module dz_pipe_main_arb #(
   assign repair_ok = scrub_ok && scrub_demand_i;
 
   // SNOOP TURNS AND CLEAR SLOTS
-  // After SnoopRun snoops, a cycle in which the cache's own work could go admits no snoop. A
-  // clear slot admits nothing that claims the data banks in stage 2, and the cycle after it no
-  // repair or scrub, which would borrow the load tag port in its stage 1. The urgent load offered
-  // in the cycle after the slot reads its bank and tags in the slot's stage 2. Every clear slot
-  // restarts the snoop count, so the next slot is at most SnoopRun + 1 cycles after it.
+  // After SnoopRun snoops in a row, a cycle in which the cache's own work could go admits no
+  // snoop. A clear slot admits nothing that claims the data banks in stage 2, and the cycle after
+  // it no repair or scrub, which would borrow the load tag port in its stage 1. The urgent load
+  // offered in the cycle after the slot reads its bank and tags in the slot's stage 2. A request
+  // waits at most SnoopRun cycles for its slot, and the cycle after a slot makes none.
+  //
+  // The count restarts in every cycle without a snoop, so a snoop that waited for an atomic's
+  // lock is not held back again by the next read half of that atomic stream.
   localparam int unsigned SnoopRun = 3;
 
   logic [1:0] snoop_count_q;
@@ -302,9 +305,9 @@ module dz_pipe_main_arb #(
       clear_q       <= 1'b0;
     end else begin
       clear_q <= clear_slot;
-      if (clear_slot || snoop_turn) begin
+      if (!snp_ready_o) begin
         snoop_count_q <= '0;
-      end else if (snp_ready_o && !snoop_due) begin
+      end else if (!snoop_due) begin
         snoop_count_q <= snoop_count_q + 1'b1;
       end
     end

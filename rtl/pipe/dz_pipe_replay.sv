@@ -701,11 +701,11 @@ module dz_pipe_replay #(
   // and returns its result two cycles later. Each pass lost to a bank queue at its fill mark
   // costs LostCost cycles more (result, request, three cycles of waiting, offer, stage 1). A
   // refused offer, or an offer to another urgent entry while this one is ready, costs OfferCost
-  // cycles (the slot after it comes at most SnoopRun + 1 cycles later). Anything else that takes
-  // an urgent pass shows at once.
+  // cycles (no slot in the offer cycle, then up to SnoopRun snoops, the slot and the offer).
+  // Anything else that takes an urgent pass shows at once.
   localparam int unsigned UrgentLimit = 8;
   localparam int unsigned LostCost = 7;
-  localparam int unsigned OfferCost = 4;
+  localparam int unsigned OfferCost = 5;
 
   for (genvar entry = 0; entry < Entries; entry++) begin : gen_urgent_bound
     logic [15:0] urgent_cycles_q;

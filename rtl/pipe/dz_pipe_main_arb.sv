@@ -271,38 +271,70 @@ module dz_pipe_main_arb #(
 
   // SNOOP TURNS AND CLEAR SLOTS
   // After SnoopRun snoops in a row, a cycle in which the cache's own work could go admits no
-  // snoop. A clear slot admits nothing that claims the data banks in stage 2, and the cycle after
-  // it no repair or scrub, which would borrow the load tag port in its stage 1. The urgent load
+  // snoop. Such a turn goes to the atomic port when it can go, and otherwise to the next class
+  // after the one served at the last turn. Repairs and the timed scrub never earn a turn.
+  //
+  // A clear slot admits nothing that claims the data banks in stage 2, and the cycle after it no
+  // repair or scrub, which would borrow the load tag port in its stage 1. The urgent load
   // offered in the cycle after the slot reads its bank and tags in the slot's stage 2. A request
   // waits at most SnoopRun cycles for its slot, and the cycle after a slot makes none.
+  //
+  // No slot is made when a turn of the atomic port is due: the write half ends the lock that
+  // snoops wait for.
   //
   // The count restarts in every cycle without a snoop, so a snoop that waited for an atomic's
   // lock is not held back again by the next read half of that atomic stream.
   localparam int unsigned SnoopRun = 3;
 
-  logic [1:0] snoop_count_q;
-  logic       clear_q;
-  logic       snoop_due;
-  logic       snoop_win;  // a snoop would win stage 0
-  logic       own_waiting;
-  logic       snoop_turn;
-  logic       clear_slot;
-  logic       claim_ok;  // an operation that claims data in stage 2 may enter
-  logic       borrow_ok;  // a repair or scrub may enter
+  typedef enum logic [1:0] {
+    TurnReplay,
+    TurnDrain,
+    TurnMaint,
+    TurnPrefetch
+  } turn_class_e;
+
+  logic        [1:0] snoop_count_q;
+  logic              clear_q;
+  logic              snoop_due;
+  logic              snoop_win;  // a snoop would win stage 0
+  logic              own_waiting;
+  logic              snoop_turn;
+  logic              atomic_due;  // a turn that goes to the atomic port
+  logic              rotate;  // a turn that goes to the rotation
+  logic              clear_slot;
+  logic              claim_ok;  // an operation that claims data in stage 2 may enter
+  logic              borrow_ok;  // a repair or scrub may enter
+  logic        [3:0] turn_ready;
+  turn_class_e       turn_class;
+  turn_class_e       turn_last_q;
 
   assign snoop_due = 32'(snoop_count_q) == SnoopRun;
   assign snoop_win = snp_ok && !inst_ok && !clean_ok && !(repair_ok && own_ok);
-  assign own_waiting = rq_ok || at_ok || drain_ok || mt_ok || pf_ok ||
-                       (scrub_ok && own_ok && !clear_q);
-  assign clear_slot = clear_req_i && !clear_q && (!snoop_win || snoop_due);
+  assign own_waiting = rq_ok || at_ok || drain_ok || mt_ok || pf_ok;
   assign snoop_turn = snoop_win && snoop_due && own_waiting;
+  assign atomic_due = snoop_turn && at_ok;
+  assign rotate = snoop_turn && !at_ok;
+  assign clear_slot = clear_req_i && !clear_q && !atomic_due && (!snoop_win || snoop_due);
   assign claim_ok = !clear_slot;
   assign borrow_ok = !clear_slot && !clear_q;
+
+  // Rotated pick: the nearest ready class after the last one served
+  assign turn_ready = {pf_ok, mt_ok, drain_ok, rq_ok};
+
+  always_comb begin
+    turn_class = turn_last_q;
+    for (int unsigned step = 4; step >= 1; step--) begin
+      if (turn_ready[2'(turn_last_q) + 2'(step)]) begin
+        turn_class = turn_class_e'(2'(turn_last_q) + 2'(step));
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       snoop_count_q <= '0;
       clear_q       <= 1'b0;
+      turn_last_q   <= TurnPrefetch;
     end else begin
       clear_q <= clear_slot;
       if (!snp_ready_o) begin
@@ -310,8 +342,24 @@ module dz_pipe_main_arb #(
       end else if (!snoop_due) begin
         snoop_count_q <= snoop_count_q + 1'b1;
       end
+      if (rotate) begin
+        turn_last_q <= turn_class;
+      end
     end
   end
+
+  // Which sources a turn lets in
+  logic rq_turn;
+  logic at_turn;
+  logic drain_turn;
+  logic mt_turn;
+  logic pf_turn;
+
+  assign rq_turn    = !snoop_turn || (rotate && (turn_class == TurnReplay));
+  assign at_turn    = !snoop_turn || atomic_due;
+  assign drain_turn = !snoop_turn || (rotate && (turn_class == TurnDrain));
+  assign mt_turn    = !snoop_turn || (rotate && (turn_class == TurnMaint));
+  assign pf_turn    = !snoop_turn || (rotate && (turn_class == TurnPrefetch));
 
   assign clear_o = clear_q;
 
@@ -365,31 +413,31 @@ module dz_pipe_main_arb #(
       s0_op.line  = snp_line_i;
       s0_op.idx   = IdxBits'(snp_slot_i);
       s0_op.snoop = snp_type_i;
-    end else if (rq_ok && claim_ok && !(at_ok && at_write_i)) begin
+    end else if (rq_ok && claim_ok && rq_turn && !(at_ok && at_write_i)) begin
       // The write half of an atomic ends the lock that snoops of its line wait for, so it goes
       // ahead of replays
       rq_ready_o = 1'b1;
       s0_op.op   = DZ_MP_LOAD;
       s0_op.line = rq_line_i;
       s0_op.idx  = IdxBits'(rq_idx_i);
-    end else if (at_ok && claim_ok) begin
+    end else if (at_ok && claim_ok && at_turn) begin
       at_ready_o     = 1'b1;
       s0_op.op       = at_write_i ? DZ_MP_AMO_WR : DZ_MP_AMO_RD;
       s0_op.line     = at_line_i;
       s0_op.at_write = at_write_i;
-    end else if (drain_ok && claim_ok) begin
+    end else if (drain_ok && claim_ok && drain_turn) begin
       drain_ready_o = 1'b1;
       s0_op.op      = DZ_MP_DRAIN;
       s0_op.line    = drain_line_i;
       s0_op.idx     = IdxBits'(drain_idx_i);
-    end else if (mt_ok && claim_ok) begin
+    end else if (mt_ok && claim_ok && mt_turn) begin
       mt_ready_o       = 1'b1;
       s0_op.op         = mt_op_i;
       s0_op.line       = mt_line_i;
       s0_op.way        = mt_way_i;
       s0_op.invalidate = mt_invalidate_i;
       s0_op.cbo        = mt_cbo_i;
-    end else if (pf_ok && claim_ok) begin
+    end else if (pf_ok && claim_ok && pf_turn) begin
       pf_ready_o = 1'b1;
       s0_op.op   = DZ_MP_PREFETCH;
       s0_op.line = pf_line_i;
@@ -492,7 +540,36 @@ module dz_pipe_main_arb #(
                    !($past(snp_ready_o, 1) && $past(snp_ready_o, 2) && $past(snp_ready_o, 3)))
   else $error("dz_pipe_main_arb: four snoops in a row while own work waited");
 
-  // A clear request waits at most SnoopRun cycles for its slot, outside the cycle after a slot
+  // A turn admits the cache's own work of a turn class, the atomic port first
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   snoop_turn |-> at_ready_o || rq_ready_o || drain_ready_o || mt_ready_o ||
+                   pf_ready_o)
+  else $error("dz_pipe_main_arb: snoop turn that admitted no own work");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) atomic_due |-> at_ready_o)
+  else $error("dz_pipe_main_arb: atomic port passed over at a snoop turn");
+
+  // The rotation serves a ready class at most three turns after it was first passed over
+  for (genvar cls = 0; cls < 4; cls++) begin : gen_turn_fair
+    logic [1:0] passed_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        passed_q <= '0;
+      end else if (!turn_ready[cls] || (rotate && (32'(turn_class) == cls))) begin
+        passed_q <= '0;
+      end else if (rotate && (passed_q != '1)) begin
+        passed_q <= passed_q + 1'b1;
+      end
+    end
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     rotate && turn_ready[cls] && (passed_q == 2'd3) |-> 32'(turn_class) == cls)
+    else $error("dz_pipe_main_arb: turn class %0d passed over at four turns", cls);
+  end
+
+  // A clear request waits at most SnoopRun cycles for its slot, counted from the cycle after a
+  // slot or a turn of the atomic port
   logic       clear_waiting;
   logic [2:0] clear_wait_q;
 
@@ -501,7 +578,7 @@ module dz_pipe_main_arb #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       clear_wait_q <= '0;
-    end else if (!clear_waiting) begin
+    end else if (!clear_waiting || atomic_due) begin
       clear_wait_q <= '0;
     end else if (clear_wait_q != '1) begin
       clear_wait_q <= clear_wait_q + 1'b1;

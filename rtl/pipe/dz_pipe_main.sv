@@ -189,6 +189,8 @@ module dz_pipe_main #(
     input logic lp_hold_i,  // hold the cache's own data-array work for an urgent load
     input logic clear_req_i,  // registered: an urgent load waits for a clear slot
     output logic clear_o,  // registered: stage 0 made a clear slot in the last cycle
+    output logic atomic_turn_o,  // the atomic port takes a snoop turn
+    output logic repair_urgent_o,  // an urgent repair enters
     // MSHR file
     output logic [LineAddr-1:0] mshr_lk_line_o,
     input logic mshr_lk_hit_i,
@@ -448,6 +450,8 @@ module dz_pipe_main #(
       .lp_hold_i         (lp_hold_i),
       .clear_req_i       (clear_req_i),
       .clear_o           (clear_o),
+      .atomic_turn_o     (atomic_turn_o),
+      .repair_urgent_o   (repair_urgent_o),
       .mshr_ent_op_i     (mshr_ent_op_i),
       .s1_valid_o        (s1_valid),
       .s1_op_o           (s1_op),

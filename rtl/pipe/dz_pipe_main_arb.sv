@@ -88,6 +88,8 @@ module dz_pipe_main_arb #(
     input logic lp_hold_i,  // hold the cache's own data-array work for an urgent load
     input logic clear_req_i,  // registered: an urgent load waits for a clear slot
     output logic clear_o,  // registered: stage 0 made a clear slot in the last cycle
+    output logic atomic_turn_o,  // the atomic port takes a snoop turn
+    output logic repair_urgent_o,  // an urgent repair enters
     input dz_mshr_pkg::dz_mshr_op_e [Mshrs-1:0] mshr_ent_op_i,
     // Stage registers
     output logic s1_valid_o,
@@ -279,8 +281,9 @@ module dz_pipe_main_arb #(
   // offered in the cycle after the slot reads its bank and tags in the slot's stage 2. A request
   // waits at most SnoopRun cycles for its slot, and the cycle after a slot makes none.
   //
-  // No slot is made when a turn of the atomic port is due: the write half ends the lock that
-  // snoops wait for.
+  // No slot is made while a posted repair is urgent or turns urgent in the next cycle, so the
+  // rule for the cycle after a slot never keeps an urgent repair out. No slot is made either
+  // when a turn of the atomic port is due: the write half ends the lock that snoops wait for.
   //
   // The count restarts in every cycle without a snoop, so a snoop that waited for an atomic's
   // lock is not held back again by the next read half of that atomic stream.
@@ -301,6 +304,7 @@ module dz_pipe_main_arb #(
   logic              snoop_turn;
   logic              atomic_due;  // a turn that goes to the atomic port
   logic              rotate;  // a turn that goes to the rotation
+  logic              repair_soon;  // a posted repair is urgent or turns urgent next cycle
   logic              clear_slot;
   logic              claim_ok;  // an operation that claims data in stage 2 may enter
   logic              borrow_ok;  // a repair or scrub may enter
@@ -314,7 +318,9 @@ module dz_pipe_main_arb #(
   assign snoop_turn = snoop_win && snoop_due && own_waiting;
   assign atomic_due = snoop_turn && at_ok;
   assign rotate = snoop_turn && !at_ok;
-  assign clear_slot = clear_req_i && !clear_q && !atomic_due && (!snoop_win || snoop_due);
+  assign repair_soon = scrub_valid_i && scrub_demand_i && (32'(repair_wait_q) >= HoldLimit - 1);
+  assign clear_slot = clear_req_i && !clear_q && !repair_soon && !atomic_due &&
+                      (!snoop_win || snoop_due);
   assign claim_ok = !clear_slot;
   assign borrow_ok = !clear_slot && !clear_q;
 
@@ -360,6 +366,10 @@ module dz_pipe_main_arb #(
   assign drain_turn = !snoop_turn || (rotate && (turn_class == TurnDrain));
   assign mt_turn    = !snoop_turn || (rotate && (turn_class == TurnMaint));
   assign pf_turn    = !snoop_turn || (rotate && (turn_class == TurnPrefetch));
+
+  // For the urgency bound of the replay queue
+  assign atomic_turn_o   = atomic_due;
+  assign repair_urgent_o = scrub_ready_o && repair_urgent;
 
   assign clear_o = clear_q;
 
@@ -568,8 +578,13 @@ module dz_pipe_main_arb #(
     else $error("dz_pipe_main_arb: turn class %0d passed over at four turns", cls);
   end
 
+  // An urgent repair is never kept out by a clear slot or the cycle after one
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   repair_ok && repair_urgent |-> scrub_ready_o)
+  else $error("dz_pipe_main_arb: urgent repair kept out of stage 0");
+
   // A clear request waits at most SnoopRun cycles for its slot, counted from the cycle after a
-  // slot or a turn of the atomic port
+  // slot, an urgent repair or a turn of the atomic port
   logic       clear_waiting;
   logic [2:0] clear_wait_q;
 
@@ -578,7 +593,7 @@ module dz_pipe_main_arb #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       clear_wait_q <= '0;
-    end else if (!clear_waiting || atomic_due) begin
+    end else if (!clear_waiting || repair_soon || atomic_due) begin
       clear_wait_q <= '0;
     end else if (clear_wait_q != '1) begin
       clear_wait_q <= clear_wait_q + 1'b1;

@@ -71,6 +71,8 @@ module dz_pipe_replay #(
     output logic                 lp_hold_o,
     output logic                 clear_req_o,          // registered: an urgent load is ready
     input  logic                 clear_i,              // registered: the last cycle was a clear slot
+    input  logic                 atomic_turn_i,        // the atomic port takes a snoop turn
+    input  logic                 repair_urgent_i,      // an urgent repair enters the main pipe
     // Wake-up events
     input  logic                 mshr_free_valid_i,    // main pipe freed an MSHR
     input  logic [ WaitBits-1:0] mshr_free_idx_i,
@@ -702,10 +704,17 @@ module dz_pipe_replay #(
   // costs LostCost cycles more (result, request, three cycles of waiting, offer, stage 1). A
   // refused offer, or an offer to another urgent entry while this one is ready, costs OfferCost
   // cycles (no slot in the offer cycle, then up to SnoopRun snoops, the slot and the offer).
-  // Anything else that takes an urgent pass shows at once.
+  //
+  // Stage 0 makes no slot from the cycle a posted repair has waited 7 cycles until it enters,
+  // which is at most 18 cycles after it was offered, and the snoops may then run SnoopRun cycles
+  // again, so an urgent repair costs RepairCost. A turn of the atomic port takes the cycle of a
+  // slot and restarts the snoop count, so it costs AtomicCost. Anything else that takes an
+  // urgent pass shows at once.
   localparam int unsigned UrgentLimit = 8;
   localparam int unsigned LostCost = 7;
   localparam int unsigned OfferCost = 5;
+  localparam int unsigned RepairCost = 18 - 7 + 1 + 3;
+  localparam int unsigned AtomicCost = 1 + 3;
 
   for (genvar entry = 0; entry < Entries; entry++) begin : gen_urgent_bound
     logic [15:0] urgent_cycles_q;
@@ -729,7 +738,9 @@ module dz_pipe_replay #(
           urgent_cycles_q <= urgent_cycles_q + 1'b1;
         end
         allowed_q <= allowed_q + (offer_lost ? 16'(OfferCost) : '0) +
-                     (pass_excused ? 16'(LostCost) : '0);
+                     (pass_excused ? 16'(LostCost) : '0) +
+                     (repair_urgent_i ? 16'(RepairCost) : '0) +
+                     (atomic_turn_i ? 16'(AtomicCost) : '0);
       end
     end
 

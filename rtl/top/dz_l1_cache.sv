@@ -783,6 +783,8 @@ module dz_l1_cache #(
   logic                 rq_lp_upd_exempt;
   logic                 rq_clear_req;
   logic                 mp_clear;
+  logic                 mp_atomic_turn;
+  logic                 mp_repair_urgent;
   logic                 rq_mp_upd_valid;
   logic [   RqBits-1:0] rq_mp_upd_idx;
   logic [          2:0] rq_mp_upd_cond;
@@ -869,6 +871,8 @@ module dz_l1_cache #(
       .lp_hold_o          (rq_lp_hold),
       .clear_req_o        (rq_clear_req),
       .clear_i            (mp_clear),
+      .atomic_turn_i      (mp_atomic_turn),
+      .repair_urgent_i    (mp_repair_urgent),
       .mshr_free_valid_i  (mshr_done_valid),
       .mshr_free_idx_i    (WaitBits'(mshr_done_idx)),
       .mshr_free_gen_i    (mshr_done_gen),
@@ -1480,6 +1484,8 @@ module dz_l1_cache #(
       .lp_hold_i          (rq_lp_hold),
       .clear_req_i        (rq_clear_req),
       .clear_o            (mp_clear),
+      .atomic_turn_o      (mp_atomic_turn),
+      .repair_urgent_o    (mp_repair_urgent),
       .mshr_lk_line_o     (mshr_mp_lk_line),
       .mshr_lk_hit_i      (mshr_mp_lk_hit),
       .mshr_lk_idx_i      (mshr_mp_lk_idx),

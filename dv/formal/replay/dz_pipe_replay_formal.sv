@@ -132,6 +132,8 @@ module dz_pipe_replay_formal #(
       .lp_hold_o          (lp_hold),
       .clear_req_o        (clear_req),
       .clear_i            (clear_q),
+      .atomic_turn_i      (1'b0),
+      .repair_urgent_i    (1'b0),
       .mshr_free_valid_i  (mshr_free_valid_i),
       .mshr_free_idx_i    (mshr_free_idx_i),
       .mshr_free_gen_i    (1'b0),

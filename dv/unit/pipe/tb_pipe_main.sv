@@ -276,6 +276,8 @@ module tb_pipe_main;
       .lp_hold_i          (1'b0),
       .clear_req_i        (1'b0),
       .clear_o            (),
+      .atomic_turn_o      (),
+      .repair_urgent_o    (),
       .mshr_lk_line_o     (mshr_lk_line),
       .mshr_lk_hit_i      (mshr_lk_hit),
       .mshr_lk_idx_i      (mshr_lk_idx),

@@ -114,6 +114,8 @@ module tb_pipe_replay;
       .lp_hold_o         (lp_hold),
       .clear_req_o       (clear_req),
       .clear_i           (clear_q),
+      .atomic_turn_i     (1'b0),
+      .repair_urgent_i   (1'b0),
       .mshr_free_valid_i (free_valid),
       .mshr_free_idx_i   (free_idx),
       .mshr_free_gen_i   (free_gen),

@@ -273,82 +273,111 @@ module dz_pipe_main_arb #(
 
   // SNOOP TURNS AND CLEAR SLOTS
   // After SnoopRun snoops in a row, a cycle in which the cache's own work could go admits no
-  // snoop. Such a turn goes to the atomic port when it can go, and otherwise to the next class
-  // after the one served at the last turn. Repairs and the timed scrub never earn a turn.
+  // snoop. Such a turn goes to an atomic write (AMO write half or SC) when one can go, and
+  // otherwise to the next class after the one served at the last turn. Repairs and the timed
+  // scrub never earn a turn.
   //
   // A clear slot admits nothing that claims the data banks in stage 2, and the cycle after it no
   // repair or scrub, which would borrow the load tag port in its stage 1. The urgent load
-  // offered in the cycle after the slot reads its bank and tags in the slot's stage 2. A request
-  // waits at most SnoopRun cycles for its slot, and the cycle after a slot makes none.
+  // offered in the cycle after the slot reads its bank and tags in the slot's stage 2. The cycle
+  // after a slot makes none.
   //
   // No slot is made while a posted repair is urgent or turns urgent in the next cycle, so the
-  // rule for the cycle after a slot never keeps an urgent repair out. No slot is made either
-  // when a turn of the atomic port is due: the write half ends the lock that snoops wait for.
+  // rule for the cycle after a slot never keeps an urgent repair out. An atomic write that can
+  // go takes a due turn ahead of a slot, and a slot passes a waiting atomic write at most once,
+  // because the write ends the lock that snoops of its line wait for.
   //
-  // The count restarts in every cycle without a snoop, so a snoop that waited for an atomic's
-  // lock is not held back again by the next read half of that atomic stream.
+  // The count restarts in every cycle in which no snoop wanted stage 0 or own work went, so a
+  // snoop that waited for an atomic's lock is not held back again by that atomic stream's next
+  // read half. A cycle that an install, WriteClean completion or repair takes from a waiting
+  // snoop leaves the count alone, so work ranked above snoops cannot keep turns away.
   localparam int unsigned SnoopRun = 3;
+  localparam int unsigned TurnClasses = 5;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     TurnReplay,
+    TurnAtomicRead,
     TurnDrain,
     TurnMaint,
     TurnPrefetch
   } turn_class_e;
 
-  logic        [1:0] snoop_count_q;
-  logic              clear_q;
-  logic              snoop_due;
-  logic              snoop_win;  // a snoop would win stage 0
-  logic              own_waiting;
-  logic              snoop_turn;
-  logic              atomic_due;  // a turn that goes to the atomic port
-  logic              rotate;  // a turn that goes to the rotation
-  logic              repair_soon;  // a posted repair is urgent or turns urgent next cycle
-  logic              clear_slot;
-  logic              claim_ok;  // an operation that claims data in stage 2 may enter
-  logic              borrow_ok;  // a repair or scrub may enter
-  logic        [3:0] turn_ready;
-  turn_class_e       turn_class;
-  turn_class_e       turn_last_q;
+  logic        [            1:0] snoop_count_q;
+  logic                          clear_q;
+  logic                          atomic_passed_q;  // a slot went ahead of a waiting atomic write
+  logic                          at_write_ok;
+  logic                          at_read_ok;
+  logic                          snoop_due;
+  logic                          snoop_win;  // a snoop would win stage 0
+  logic                          snoop_above;  // work ranked above snoops keeps a snoop out
+  logic                          own_waiting;
+  logic                          snoop_turn;
+  logic                          atomic_due;  // a turn that goes to an atomic write
+  logic                          rotate;  // a turn that goes to the rotation
+  logic                          repair_soon;  // a posted repair is urgent or turns urgent next
+  logic                          clear_open;
+  logic                          atomic_first;
+  logic                          clear_slot;
+  logic                          claim_ok;  // an operation that claims data in stage 2 may enter
+  logic                          borrow_ok;  // a repair or scrub may enter
+  logic        [TurnClasses-1:0] turn_ready;
+  turn_class_e                   turn_class;
+  turn_class_e                   turn_last_q;
 
+  assign at_write_ok = at_ok && at_write_i;
+  assign at_read_ok = at_ok && !at_write_i;
   assign snoop_due = 32'(snoop_count_q) == SnoopRun;
   assign snoop_win = snp_ok && !inst_ok && !clean_ok && !(repair_ok && own_ok);
+  assign snoop_above = snp_valid_i && !set_busy(snp_line_i[SetBits-1:0]) && !snoop_win;
   assign own_waiting = rq_ok || at_ok || drain_ok || mt_ok || pf_ok;
   assign snoop_turn = snoop_win && snoop_due && own_waiting;
-  assign atomic_due = snoop_turn && at_ok;
-  assign rotate = snoop_turn && !at_ok;
+  assign atomic_due = snoop_turn && at_write_ok;
+  assign rotate = snoop_turn && !at_write_ok;
   assign repair_soon = scrub_valid_i && scrub_demand_i && (32'(repair_wait_q) >= HoldLimit - 1);
-  assign clear_slot = clear_req_i && !clear_q && !repair_soon && !atomic_due &&
-                      (!snoop_win || snoop_due);
+  assign clear_open = clear_req_i && !clear_q && !repair_soon && (!snoop_win || snoop_due);
+  assign atomic_first = at_write_ok && (snoop_turn || atomic_passed_q);
+  assign clear_slot = clear_open && !atomic_first;
   assign claim_ok = !clear_slot;
   assign borrow_ok = !clear_slot && !clear_q;
 
   // Rotated pick: the nearest ready class after the last one served
-  assign turn_ready = {pf_ok, mt_ok, drain_ok, rq_ok};
+  assign turn_ready = {pf_ok, mt_ok, drain_ok, at_read_ok, rq_ok};
 
   always_comb begin
+    int unsigned candidate;
     turn_class = turn_last_q;
-    for (int unsigned step = 4; step >= 1; step--) begin
-      if (turn_ready[2'(turn_last_q) + 2'(step)]) begin
-        turn_class = turn_class_e'(2'(turn_last_q) + 2'(step));
+    for (int unsigned step = TurnClasses; step >= 1; step--) begin
+      candidate = 32'(turn_last_q) + step;
+      if (candidate >= TurnClasses) begin
+        candidate -= TurnClasses;
+      end
+      if (turn_ready[candidate]) begin
+        turn_class = turn_class_e'(candidate);
       end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      snoop_count_q <= '0;
-      clear_q       <= 1'b0;
-      turn_last_q   <= TurnPrefetch;
+      snoop_count_q   <= '0;
+      clear_q         <= 1'b0;
+      atomic_passed_q <= 1'b0;
+      turn_last_q     <= TurnPrefetch;
     end else begin
       clear_q <= clear_slot;
-      if (!snp_ready_o) begin
+      if (snp_ready_o) begin
+        if (!snoop_due) begin
+          snoop_count_q <= snoop_count_q + 1'b1;
+        end
+      end else if (!snoop_above) begin
         snoop_count_q <= '0;
-      end else if (!snoop_due) begin
-        snoop_count_q <= snoop_count_q + 1'b1;
       end
-      if (rotate) begin
+      if (at_ready_o && at_write_i) begin
+        atomic_passed_q <= 1'b0;
+      end else if (clear_slot && at_write_ok) begin
+        atomic_passed_q <= 1'b1;
+      end
+      if (rotate && !clear_slot) begin
         turn_last_q <= turn_class;
       end
     end
@@ -362,13 +391,13 @@ module dz_pipe_main_arb #(
   logic pf_turn;
 
   assign rq_turn    = !snoop_turn || (rotate && (turn_class == TurnReplay));
-  assign at_turn    = !snoop_turn || atomic_due;
+  assign at_turn    = !snoop_turn || atomic_due || (rotate && (turn_class == TurnAtomicRead));
   assign drain_turn = !snoop_turn || (rotate && (turn_class == TurnDrain));
   assign mt_turn    = !snoop_turn || (rotate && (turn_class == TurnMaint));
   assign pf_turn    = !snoop_turn || (rotate && (turn_class == TurnPrefetch));
 
   // For the urgency bound of the replay queue
-  assign atomic_turn_o   = atomic_due;
+  assign atomic_turn_o   = clear_open && atomic_first;
   assign repair_urgent_o = scrub_ready_o && repair_urgent;
 
   assign clear_o = clear_q;
@@ -557,25 +586,31 @@ module dz_pipe_main_arb #(
   else $error("dz_pipe_main_arb: snoop turn that admitted no own work");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) atomic_due |-> at_ready_o)
-  else $error("dz_pipe_main_arb: atomic port passed over at a snoop turn");
+  else $error("dz_pipe_main_arb: atomic write passed over at a snoop turn");
+
+  // A clear slot passes a waiting atomic write at most once
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   clear_slot |-> !(at_write_ok && atomic_passed_q))
+  else $error("dz_pipe_main_arb: clear slot passed an atomic write twice");
 
   // The rotation serves a ready class at most three turns after it was first passed over
-  for (genvar cls = 0; cls < 4; cls++) begin : gen_turn_fair
-    logic [1:0] passed_q;
+  for (genvar cls = 0; cls < TurnClasses; cls++) begin : gen_turn_fair
+    logic [2:0] passed_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         passed_q <= '0;
-      end else if (!turn_ready[cls] || (rotate && (32'(turn_class) == cls))) begin
+      end else if (!turn_ready[cls] || (rotate && !clear_slot && (32'(turn_class) == cls))) begin
         passed_q <= '0;
-      end else if (rotate && (passed_q != '1)) begin
+      end else if (rotate && !clear_slot && (passed_q != '1)) begin
         passed_q <= passed_q + 1'b1;
       end
     end
 
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     rotate && turn_ready[cls] && (passed_q == 2'd3) |-> 32'(turn_class) == cls)
-    else $error("dz_pipe_main_arb: turn class %0d passed over at four turns", cls);
+                     rotate && turn_ready[cls] && (32'(passed_q) == TurnClasses - 1) |->
+                     32'(turn_class) == cls)
+    else $error("dz_pipe_main_arb: turn class %0d passed over at %0d turns", cls, TurnClasses);
   end
 
   // An urgent repair is never kept out by a clear slot or the cycle after one
@@ -593,7 +628,7 @@ module dz_pipe_main_arb #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       clear_wait_q <= '0;
-    end else if (!clear_waiting || repair_soon || atomic_due) begin
+    end else if (!clear_waiting || repair_soon || atomic_turn_o) begin
       clear_wait_q <= '0;
     end else if (clear_wait_q != '1) begin
       clear_wait_q <= clear_wait_q + 1'b1;

@@ -742,3 +742,78 @@ A replayed L1 load whose pass loses its data bank or the load tag port a second 
      - high, hang
      - Replays go on during atomics, CBOs and fences, AMO write halves pass the hold, and bubbles are inserted only while an NC, device or atomic load response waits. The specification states it, and the load pipe asserts that an urgent offer is taken unless a bubble is up.
      - the load-pipe assertion in every L1 run, ``top_rule_nc_rsp_replay``, ``top_rule_nc_rsp_burst``. The atomic case is not tested directly
+
+Snoop turn review
+=================
+
+An urgent L1 load was offered again three cycles after each lost pass, and snoops passed the load hold, so a snoop stream with an AC handshake in two of every three cycles took the bank at every pass and the load was never answered while the stream lasted. A snoop in every cycle also kept every store drain, miss, CBO and prefetch out of the L1 main pipe, and every acquire out of the L2's. The change adds snoop turns in both main pipes, clear slots for urgent L1 loads, and closes the core port to new loads under the load hold. The plan was reviewed three times against the requirements and the specification alone, each round on the plan as amended by the one before. It is in the RTL with the fixes below. The clear slot replaces the armed condition and the kept urgent offer of rows P5 and P6, and the snoops, AMO write halves and repairs that P5 let through the hold now wait out a clear slot.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 34 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T1
+     - A turn went to the highest own source. Miss replays, which free MSHRs fast enough to be always ready under a snoop in every cycle, took every turn, so a drain and the fence behind it never entered. In the L2, merges fed by the snoops took every turn and acquires waited for thousands of cycles.
+     - high, hang
+     - Turns rotate among the classes with work: in the L1 replays to the main pipe, AMO read halves and LRs, drains, maintenance and prefetches, in the L2 merges, acquires, flush steps, prefetches and repairs of a set with an open probe job. An atomic write (L1) or a Put (L2) goes first.
+     - the arbiters' rotation assertions (a class with work is passed over at most four turns), ``top_rule_snoop_stream_fence``, ``top_rule_snoop_stream_miss`` and their build-2 forms, ``l2tb_snoop_stream_*``
+   * - T2
+     - Clear slots every other cycle for 20 urgent loads kept an urgent repair out for about 40 cycles (18 specified), and the repair's hold kept every snoop out meanwhile (CR about 46 cycles).
+     - high, figure
+     - No clear slot is made while a posted repair has waited 7 cycles or more, so the cycle-after-slot rule never meets an urgent repair. The load bound gains 15 cycles per urgent repair.
+     - the arbiter's assertions (urgent repair never kept out, repair wait at most 18 cycles), ``gen_urgent_bound``. No test reaches an urgent repair beside a clear slot
+   * - T3
+     - Turns for the timed scrub would hold snoops back with the core idle (CR about 10 cycles at ``SCRUB_INTERVAL`` 0 against 8), against the rule that the timed scrub runs only when the main pipe has nothing else to do.
+     - medium, figure
+     - Repairs and the timed scrub never earn or take a turn.
+     - ``top_snoop_idle``. The scrub case is not tested directly
+   * - T4
+     - The bound left out cycles given to other work: an urgent repair, a turn right after a clear slot (5 cycles between slots, not 4), installs if "a snoop could enter" were read as eligible rather than winning.
+     - medium, bound
+     - The count and the slot use "a snoop would win stage 0". The costs as built are 5 per refused offer or other urgent load, 7 per pass lost to a queue at its fill mark, 15 per urgent repair and 4 per atomic write that goes ahead of a slot.
+     - ``gen_urgent_bound`` in every L1 run, the arbiter's slot-wait assertion
+   * - T5
+     - A clear slot in a gap cycle went ahead of a waiting AMO write half, so with U urgent loads the write, and the snoop waiting for its lock, waited about 3U cycles and the AMO row and the busy figure broke. With atomics first at every turn, a stream of atomics took every turn.
+     - high, figure
+     - An atomic write goes first at a due turn and passes a clear slot at most once. AMO read halves and LRs rotate with the other classes. The AMO row is 28 cycles and the LR-window row ``LR_WINDOW`` + 16.
+     - the arbiter's assertion that a slot passes an atomic write once, ``top_rule_snoop_order_lock`` (worst CR 24 and 21 cycles at builds 0 and 2), ``top_rule_snoop_stream_amo``, ``top_rule_amo_stream_snoop``
+   * - T6
+     - A count that restarted in every cycle without a snoop let repairs posted by snoops on lines with correctable errors (``ECC_CORR_EN`` clear) keep it below 3, so no turn came. A count kept across gaps held a snoop that had waited for an atomic's lock back again for the next read half (``top_rule_snoop_order_lock`` gave 33 to 36 cycles).
+     - medium, hang and figure
+     - The count restarts after a cycle in which no snoop wanted stage 0 or own work entered. A cycle that an install, WriteClean completion or repair takes from a waiting snoop leaves it.
+     - ``top_rule_snoop_order_lock``, the arbiter's turn assertion. The repair pattern is not tested directly
+   * - T7
+     - Bubbles in phase with the clear slots (a device response every second cycle) refused every urgent offer, and new NC loads kept them coming. A narrower rule that closed the core port only while own work was held left that open.
+     - medium, hang
+     - The core port takes no new load of any kind while the load hold is up, so bubbles come only from responses of loads taken before.
+     - the core port's assertion, ``core_rsp_b0``, ``core_rsp_b2``, ``top_hang_load_burst``
+   * - T8
+     - L2: an acquire let in by a turn could pass a snoop of its line.
+     - medium, ordering
+     - A turn never lets in an acquire of the held snoop's line. A snoop that waited for a job marks its line, and an acquire of a marked line does not decide, so ordering does not rest on stage-0 priority.
+     - the L2 arbiter's assertion on the turn, ``l2tb_snoop_stream_*``
+   * - T9
+     - L2: a repair of a set with an open probe job entered only when nothing else wanted stage 0, so a steady snoop stream to that set starved it and the acquires and snoops waiting for it.
+     - medium, hang
+     - Such repairs are a turn class.
+     - the L2 rotation assertion. Not tested directly
+   * - T10
+     - SC arrives on the store channel, which the hold leaves open, and under a snoop stream an SC could miss its LR window while turns rotated.
+     - medium, liveness
+     - An SC is an atomic write: it passes the load hold and goes first at a turn. An LR cannot arrive while the hold is up.
+     - ``top_rule_snoop_stream_amo``, ``top_rand_atomics_c4``
+   * - T11
+     - Closing the core port for every hold may lower the load rates of the Core port section.
+     - low, performance
+     - None. ``top_ldst_rate``, ``top_ldst_copy_loop`` and ``top_ldst_copy_stride`` were rerun and meet their figures.
+     - ``top_ldst_rate``, ``top_ldst_copy_loop``, ``top_ldst_copy_stride``
+   * - T12
+     - Limits the change leaves: a whole-cache flush under a snoop in every cycle pushes CR to about 15 cycles (the idle row now excludes a running flush), the 15-cycle hold on a freshly filled way can end before a woken drain gets its turn, the timed scrub and flush steps below drains have no progress under sustained traffic, and the busy figure is argued for 8 snoop entries.
+     - medium, limits
+     - Listed in the known issues.
+     - none

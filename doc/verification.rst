@@ -571,6 +571,21 @@ Four more plusargs of the ``random`` and ``long`` tests are off by default, and 
 - ``+scrub_interval=N`` writes N to SCRUB_INTERVAL and sets CTRL.SCRUB_EN in every cache before the traffic. ``+scrub_rand`` does the same with an interval of 0 to 8 drawn per cache from the seed. A reset clears CTRL, so ``long_reset`` turns the scrubber on after its last reset only.
 - ``+load_burst=W`` adds load bursts to the mix with weight W, against about 100 for the other kinds. A burst loads one line of the pool and waits for the answer. It then drives two to eight NC and device loads over four ordering IDs, followed by 8 to 40 loads, seven in eight of them to that line and the others to any line of the pool, all in consecutive cycles. The NC and device reads therefore come back one after another while the load pipe answers hits and replays. Runs with bursts print how many NC and device reads had their last R beat in the cycle after another's.
 - ``+load_bound=N`` fails a run when a load taken by a cache is still unanswered N cycles later, and prints the oldest load it saw. The watchdog misses such a load while other requests make progress. The specification gives no such bound, so N is a margin over what the runs show, and a failure is a case to trace.
+- ``+req_bound=N`` does the same for the store-channel requests that are answered (fences, AMOs, SC and CBOs).
+
+Snoop streams
+-------------
+
+ACE lets the interconnect send a snoop in any cycle, so the interconnect model can send them in a fixed pattern. It reads these plusargs itself, and the ``random`` and ``long`` tests of the L1 testbench and the ``random`` test of the L2 testbench start the stream once the caches are ready and stop it before the final check:
+
+- ``+snoop_stream=K/N`` offers AC in the first K of every N cycles, with N up to 8. An AC that is not taken stays valid, so the cache's AC ready decides how many are taken.
+- ``+snoop_stream_on=C`` and ``+snoop_stream_off=C`` alternate on and off phases of C cycles. Without them the stream stays on.
+- ``+snoop_stream_rand`` draws the pattern at every on phase (N from 1 to 8, K equal to N or N - 1 three times in four) with on phases of 300 to 4,000 cycles and off phases of 50 to 1,500.
+- ``+snoop_stream_held=P`` sends P% of the snoops to the test's pool (50 by default). The others go to lines that no cache touches, one in the set of each pool line and 32 in consecutive sets.
+
+Each stream snoop is a round of a master that is not modelled, sent to every cache, of ReadOnce, ReadClean, ReadNotSharedDirty, ReadShared, ReadUnique, CleanShared or CleanInvalid. A quarter of the rounds to lines no cache touches are MakeInvalid, which carries no data. MakeInvalid is not sent to pool lines, because it drops dirty data and the model would have to learn a write. A round holds its line until every CR and CD is in, like every round, so a line is snooped again only after the CR of its last snoop and never between a read's first R beat and its RACK. Two rounds are kept waiting for every cache, so a slot finds no snoop ready only when every free line is taken. The runs print the rounds, the on cycles and the AC handshakes of every cache.
+
+``+ace_cr_bound=N`` checks every CR against N cycles after its AC handshake (32 is the busy figure under Latencies in the specification). The figure assumes W taken without wait, so the interconnect then takes W, CR and CD in every cycle. A snoop whose line gets an AW handshake between its AC and its CR has waited for that write (the 16-cycle rule, or an AW held back by AWREADY), so it is not checked, and the snoops behind it are timed from its CR. A late CR is printed with the CR before it and fails the run at its end, so the run goes on and shows what else goes wrong.
 
 Longer runs outside CI
 ----------------------

@@ -1,4 +1,4 @@
-// Behavioral ACE interconnect and memory for 1 to 4 caches, set up by plusargs (+ace_mode=random|fast|fixed, +ace_seed, +ace_b_lat, +ace_cd_hold, +ace_wb_snoop, +ace_wb_snoop_gap) or by its tasks and reached by hierarchical calls for backdoor memory, errors, snoops and statistics.
+// Behavioral ACE interconnect and memory for 1 to 4 caches, set up by plusargs (+ace_mode=random|fast|fixed, +ace_seed, +ace_b_lat, +ace_cd_hold, +ace_wb_snoop, +ace_wb_snoop_gap, +ace_cr_bound, +snoop_stream and its phases) or by its tasks and reached by hierarchical calls for backdoor memory, errors, snoops and statistics.
 module dz_tb_ace_ic #(
   parameter dz_pkg::dz_cfg_t Cfg        = dz_pkg::DzL1Default,
   parameter int unsigned     NumMasters = 2,
@@ -97,6 +97,7 @@ module dz_tb_ace_ic #(
     int unsigned snoop_delay;  // extra cycles before its snoops are offered
     int unsigned dirty_master;  // snooped master that passed dirty data
     bit [3:0]    wrote_line;  // masters whose write of the line completed during the round
+    bit          stream;  // round of the periodic snoop stream
   endclass
 
   class write_txn;
@@ -129,6 +130,7 @@ module dz_tb_ace_ic #(
     bit          dvm_sync;
     logic [4:0]  cr;
     int unsigned raw_id;
+    bit          write_met;  // an AW of its line was taken between its AC and its CR
   endclass
 
   class w_beat;
@@ -208,6 +210,10 @@ module dz_tb_ace_ic #(
   int          b_lat_fixed;          // B this many cycles after the last W beat, when positive
   int unsigned wb_snoop_pct;         // WriteBacks followed by a ReadShared snoop of their line
   int unsigned wb_snoop_gap;         // cycles from the WriteBack's AW handshake to that AC
+  int unsigned cr_bound;             // CR latency checked against this bound when nonzero
+  int          trace_master;         // handshakes of this master printed, from trace_from on
+  longint      trace_from;
+  longint      trace_to;
   addr_t       dev_base;
   addr_t       dev_size;
   bit          mem_zero_default;
@@ -245,6 +251,43 @@ module dz_tb_ace_ic #(
   int unsigned excl_bytes[longint];
   int unsigned dvm_sync_open[NumMasters];
   int unsigned phantom_open;
+
+  // SNOOP STREAM
+  // In an on phase AC is offered only in the first stream_k cycles of every stream_n, and
+  // rounds are started so that a snoop is ready for every such cycle. Rounds keep the line
+  // locked until every CR (and CD) is in, as all rounds do.
+  bit          stream_set;         // a pattern or random patterns were asked for
+  bit          stream_active;      // started by the test
+  bit          stream_rand;        // pattern and phase lengths drawn at each on phase
+  int unsigned stream_k;
+  int unsigned stream_n;
+  int unsigned stream_on_cycles;   // 0 keeps the stream on
+  int unsigned stream_off_cycles;
+  int unsigned stream_held_pct;    // rounds on lines the caches use
+  int unsigned stream_max_open;
+  bit          stream_phase_on;
+  longint      stream_phase_end;
+  int unsigned stream_slot;
+  bit          stream_gate;        // AC may be raised in the coming cycle
+  int unsigned stream_open;
+  addr_t       stream_held[$];
+  addr_t       stream_free[$];
+  longint      stream_rounds;
+  longint      stream_rounds_dataless;
+  longint      stream_on_total;    // on-phase cycles
+  longint      stream_slot_total;  // on-phase cycles open to AC
+  longint      stream_ac[NumMasters];  // AC handshakes in on-phase cycles
+  longint      stream_starved[NumMasters];  // cycles open to AC with no snoop to offer
+  longint      stream_phases;
+  longint      cr_worst[NumMasters];
+  longint      cr_exempt[NumMasters];
+  longint      cr_release[NumMasters];  // CR handshake of the last snoop that met a write
+  longint      cr_late;                 // CRs past the bound
+  longint      cr_late_queued;          // of which right behind a late or held earlier CR
+  longint      cr_last_cycle[NumMasters];
+  longint      cr_last_latency[NumMasters];
+  logic [3:0]  cr_last_snoop[NumMasters];
+  addr_t       cr_last_addr[NumMasters];
 
   // STATISTICS
   bit          stat_armed[NumMasters];
@@ -412,6 +455,15 @@ module dz_tb_ace_ic #(
     void'($value$plusargs("ace_cd_hold=%d", cd_hold_cycles));
     void'($value$plusargs("ace_wb_snoop=%d", wb_snoop_pct));
     void'($value$plusargs("ace_wb_snoop_gap=%d", wb_snoop_gap));
+    cr_bound = 0;
+    void'($value$plusargs("ace_cr_bound=%d", cr_bound));
+    trace_master = -1;
+    trace_from   = 0;
+    trace_to     = -1;
+    void'($value$plusargs("ace_trace=%d", trace_master));
+    void'($value$plusargs("ace_trace_from=%d", trace_from));
+    void'($value$plusargs("ace_trace_to=%d", trace_to));
+    stream_from_plusargs();
     set_seed(1);
     set_mode_random();
     r_err_permille   = 0;
@@ -586,7 +638,7 @@ module dz_tb_ace_ic #(
   // Nothing left in flight
   function automatic bit idle();
     bit busy;
-    busy = (coh_wait.size() != 0) || (phantom_open != 0);
+    busy = (coh_wait.size() != 0) || (phantom_open != 0) || (stream_open != 0);
     for (int unsigned m = 0; m < NumMasters; m++) begin
       busy |= rd_list[m].size() != 0 || rack_q[m].size() != 0 || wr_list[m].size() != 0;
       busy |= wack_q[m].size() != 0 || ac_q[m].size() != 0 || cr_wait[m].size() != 0;
@@ -609,6 +661,11 @@ module dz_tb_ace_ic #(
                  cd_buf[m].size());
         problems++;
       end
+    end
+    if (cr_late != 0) begin
+      $display("[ace_ic] %0d CRs later than %0d cycles after their AC handshake", cr_late,
+               cr_bound);
+      problems++;
     end
     return problems + error_count;
   endfunction
@@ -887,7 +944,8 @@ module dz_tb_ace_ic #(
         snp.master     = m;
         snp.addr       = txn.line;
         snp.snoop      = (txn.master == Phantom) ? txn.phantom_snoop : snoop_for(txn.kind);
-        snp.send_cycle = cycle + longint'(rand_range(0, snoop_delay_max)) +
+        snp.send_cycle = txn.stream ? cycle :
+                         cycle + longint'(rand_range(0, snoop_delay_max)) +
                          longint'(txn.snoop_delay);
         ac_q[m].push_back(snp);
         txn.snoops_open++;
@@ -968,6 +1026,14 @@ module dz_tb_ace_ic #(
         is_shared = 1'b0;
       end
     endcase
+
+    // Stream rounds keep nothing either, and leave no record
+    if (txn.master == Phantom && txn.stream) begin
+      if (dirty && !txn.cr_error && !superseded) mem[txn.line] = txn.snoop_data;
+      line_lock.delete(txn.line);
+      stream_open--;
+      return;
+    end
 
     // Phantom rounds keep nothing and hand dirty data to memory
     if (txn.master == Phantom) begin
@@ -1121,6 +1187,208 @@ module dz_tb_ace_ic #(
     coh_wait.push_back(txn);
   endfunction
 
+  // SNOOP STREAM
+  // +snoop_stream=K/N offers AC in K of every N cycles (N up to 8), +snoop_stream_on=C and
+  // +snoop_stream_off=C alternate on and off phases (on for good without them), and
+  // +snoop_stream_rand draws the pattern and both lengths at every on phase.
+  // +snoop_stream_held=P puts P% of the rounds on the lines the caches use (50 by default).
+  function automatic void stream_from_plusargs();
+    string pattern;
+    stream_set        = 1'b0;
+    stream_active     = 1'b0;
+    stream_gate       = 1'b0;
+    stream_k          = 1;
+    stream_n          = 1;
+    stream_on_cycles  = 0;
+    stream_off_cycles = 0;
+    stream_held_pct   = 50;
+    stream_max_open   = 24;
+    stream_rand       = $test$plusargs("snoop_stream_rand");
+    if ($value$plusargs("snoop_stream=%s", pattern)) begin
+      if ($sscanf(pattern, "%d/%d", stream_k, stream_n) != 2 || stream_n < 1 || stream_n > 8 ||
+          stream_k < 1 || stream_k > stream_n) begin
+        $fatal(1, "dz_tb_ace_ic: +snoop_stream=%s is not K/N with 1 <= K <= N <= 8", pattern);
+      end
+      stream_set = 1'b1;
+    end
+    if (stream_rand) stream_set = 1'b1;
+    void'($value$plusargs("snoop_stream_on=%d", stream_on_cycles));
+    void'($value$plusargs("snoop_stream_off=%d", stream_off_cycles));
+    void'($value$plusargs("snoop_stream_held=%d", stream_held_pct));
+  endfunction
+
+  // Lines for the stream: held ones are those the caches use, the others no cache touches
+  function automatic void add_stream_addr(addr_t addr, bit held);
+    if (held) stream_held.push_back(line_of(addr));
+    else stream_free.push_back(line_of(addr));
+  endfunction
+
+  task automatic stream_start();
+    if (!stream_set || stream_held.size() + stream_free.size() == 0) return;
+    stream_active = 1'b1;
+    stream_phase_begin(1'b1);
+  endtask
+
+  task automatic stream_stop();
+    stream_active = 1'b0;
+    stream_gate   = 1'b0;
+  endtask
+
+  function automatic void stream_phase_begin(bit on);
+    int unsigned length;
+    stream_phase_on = on;
+    if (on) begin
+      stream_phases++;
+      stream_slot = 0;
+      if (stream_rand) begin
+        // mostly patterns with at most one free cycle in N, which starve the cache's own work
+        stream_n = rand_range(1, 8);
+        stream_k = chance_pct(75) ? rand_range((stream_n > 1) ? stream_n - 1 : 1, stream_n) :
+                                    rand_range(1, stream_n);
+      end
+      length = stream_rand ? rand_range(300, 4000) : stream_on_cycles;
+    end else begin
+      length = stream_rand ? rand_range(50, 1500) : stream_off_cycles;
+    end
+    stream_phase_end = (length == 0) ? -1 : cycle + longint'(length);
+    $display("[ace_ic] %0d: snoop stream %s, %0d of %0d cycles, for %0d cycles", cycle,
+             on ? "on" : "off", stream_k, stream_n, length);
+  endfunction
+
+  function automatic bit line_busy(addr_t line);
+    if (line_lock.exists(line)) return 1'b1;
+    foreach (coh_wait[i]) begin
+      if (coh_wait[i].line == line) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // One round of the stream on a line that no round or read holds
+  function automatic bit stream_round();
+    logic [3:0] kinds[7];
+    read_txn txn;
+    addr_t line;
+    bit held;
+    bit found;
+    kinds = '{dz_pkg::AcSnoopReadUnique, dz_pkg::AcSnoopReadShared, dz_pkg::AcSnoopCleanShared,
+              dz_pkg::AcSnoopCleanInvalid, dz_pkg::AcSnoopReadOnce, dz_pkg::AcSnoopReadClean,
+              dz_pkg::AcSnoopReadNotSharedDirty};
+    found = 1'b0;
+    for (int tries = 0; tries < 4 && !found; tries++) begin
+      held = stream_free.size() == 0 || (stream_held.size() != 0 && chance_pct(stream_held_pct));
+      line = held ? stream_held[rand32() % stream_held.size()] :
+                    stream_free[rand32() % stream_free.size()];
+      found = !line_busy(line);
+    end
+    if (!found) return 1'b0;
+    txn          = new();
+    txn.master   = Phantom;
+    txn.line     = line;
+    txn.addr     = line;
+    txn.kind     = K_READ_UNIQUE;
+    txn.coherent = 1'b1;
+    txn.ar_cycle = cycle;
+    txn.stream   = 1'b1;
+    // MakeInvalid discards dirty data, so it goes only to lines no cache holds
+    if (!held && chance_pct(25)) begin
+      txn.phantom_snoop = dz_pkg::AcSnoopMakeInvalid;
+      stream_rounds_dataless++;
+    end else begin
+      txn.phantom_snoop = kinds[rand32() % 7];
+    end
+    stream_open++;
+    stream_rounds++;
+    coh_wait.push_back(txn);
+    return 1'b1;
+  endfunction
+
+  // Phase, AC slot of the coming cycle, and enough rounds to keep two snoops queued per master
+  function automatic void stream_step();
+    if (!stream_active) begin
+      stream_gate = 1'b0;
+      return;
+    end
+    if (stream_phase_end >= 0 && cycle >= stream_phase_end) begin
+      stream_phase_begin(!stream_phase_on || (stream_off_cycles == 0 && !stream_rand));
+    end
+    if (!stream_phase_on) begin
+      stream_gate = 1'b0;
+      return;
+    end
+    stream_on_total++;
+    stream_gate = stream_slot < stream_k;
+    if (stream_gate) stream_slot_total++;
+    stream_slot = (stream_slot + 1) % stream_n;
+    for (int k = 0; k < 2; k++) begin
+      int unsigned backlog;
+      backlog = ac_q[0].size();
+      for (int unsigned m = 1; m < NumMasters; m++) begin
+        if (ac_q[m].size() < backlog) backlog = ac_q[m].size();
+      end
+      if (backlog >= 2 || stream_open >= stream_max_open) break;
+      if (!stream_round()) break;
+    end
+  endfunction
+
+  function automatic void stream_report();
+    if (stream_set) begin
+      $display("SNOOP STREAM %0d rounds (%0d MakeInvalid), %0d on phases, %0d on cycles, %0d of them open to AC",
+               stream_rounds, stream_rounds_dataless, stream_phases, stream_on_total,
+               stream_slot_total);
+      for (int unsigned m = 0; m < NumMasters; m++) begin
+        $display("SNOOP STREAM master %0d: %0d AC handshakes in on cycles (%0.3f a cycle), %0d cycles open to AC with no snoop ready",
+                 m, stream_ac[m], (stream_on_total == 0) ? 0.0 :
+                 real'(stream_ac[m]) / real'(stream_on_total), stream_starved[m]);
+      end
+    end
+    if (cr_bound != 0) begin
+      $display("CR BOUND %0d CRs past %0d cycles, %0d of them within a CD of the CR before them",
+               cr_late, cr_bound, cr_late_queued);
+      for (int unsigned m = 0; m < NumMasters; m++) begin
+        $display("CR BOUND master %0d: worst %0d cycles after the AC handshake, bound %0d, %0d snoops met a write of their line",
+                 m, cr_worst[m], cr_bound, cr_exempt[m]);
+      end
+    end
+  endfunction
+
+  // CR LATENCY
+  // The bound of the specification assumes W taken without wait, so with +ace_cr_bound the
+  // interconnect takes W, CR and CD in every cycle. A snoop whose line gets an AW handshake
+  // between its AC and its CR waits for that write (the 16-cycle rule, or an AW that waited
+  // for AWREADY), so it is not checked, and the snoops behind it are timed from its CR. A late
+  // CR is an error at the end of the run, so the run goes on to show what else goes wrong, and
+  // it is reported with the CR before it, which tells a snoop that waited in CR order behind a
+  // long-held one.
+  function automatic void check_cr_latency(int unsigned m, snoop_txn snp);
+    longint from;
+    longint latency;
+    longint own;
+    own = cycle - snp.ac_cycle;
+    if (snp.write_met) begin
+      cr_exempt[m]++;
+      cr_release[m] = cycle;
+    end else begin
+      from = (cr_release[m] > snp.ac_cycle) ? cr_release[m] : snp.ac_cycle;
+      latency = cycle - from;
+      if (latency > cr_worst[m]) cr_worst[m] = latency;
+      if (latency > longint'(cr_bound)) begin
+        bit queued;
+        queued = cr_last_cycle[m] > snp.ac_cycle && cycle - cr_last_cycle[m] <= longint'(Beats) + 1;
+        cr_late++;
+        if (queued) cr_late_queued++;
+        if (cr_late <= 10) begin
+          $display("[ace_ic] cycle %0d: master %0d: CR of snoop %b line 0x%0h %0d cycles after its AC handshake in cycle %0d, bound %0d; the CR before it, of snoop %b line 0x%0h, came in cycle %0d, %0d cycles after its AC",
+                   cycle, m, snp.snoop, snp.addr, latency, snp.ac_cycle, cr_bound,
+                   cr_last_snoop[m], cr_last_addr[m], cr_last_cycle[m], cr_last_latency[m]);
+        end
+      end
+    end
+    cr_last_cycle[m]   = cycle;
+    cr_last_latency[m] = own;
+    cr_last_snoop[m]   = snp.snoop;
+    cr_last_addr[m]    = snp.addr;
+  endfunction
+
   // DVM
   // One- or two-part DVM Message to one master, or to every master when master is NumMasters
   task automatic dvm_message(int unsigned master, addr_t first, addr_t second);
@@ -1173,6 +1441,13 @@ module dz_tb_ace_ic #(
                          req.aw.snoop, req.aw.domain, req.aw.bar));
     end
     wr_list[master].push_back(txn);
+    if (txn.kind inside {K_WRITE_BACK, K_WRITE_CLEAN, K_EVICT}) begin
+      foreach (cr_wait[master][i]) begin
+        if (!cr_wait[master][i].dvm && cr_wait[master][i].addr == line_of(txn.addr)) begin
+          cr_wait[master][i].write_met = 1'b1;
+        end
+      end
+    end
     if (!txn.needs_data) complete_write(txn);
     if (txn.kind == K_WRITE_BACK && wb_snoop_pct != 0 && chance_pct(wb_snoop_pct)) begin
       wb_snoop(line_of(txn.addr));
@@ -1350,7 +1625,11 @@ module dz_tb_ace_ic #(
     if (ac_cur[master] == null) begin
       if (ac_q[master].size() == 0 || ac_q[master][0].send_cycle > cycle) return;
       // The second part of a DVM message follows the first at once
-      if (mode == MODE_RANDOM && !ac_q[master][0].dvm && chance_pct(gap_pct)) return;
+      if (stream_active && stream_phase_on && !ac_q[master][0].dvm) begin
+        if (!stream_gate) return;
+      end else if (mode == MODE_RANDOM && !ac_q[master][0].dvm && chance_pct(gap_pct)) begin
+        return;
+      end
       ac_cur[master] = ac_q[master].pop_front();
     end
     rsp_next[master].ac_valid   = 1'b1;
@@ -1394,7 +1673,10 @@ module dz_tb_ace_ic #(
     excl_addr.delete();
     excl_bytes.delete();
     phantom_open = 0;
+    stream_open  = 0;
     for (int unsigned m = 0; m < NumMasters; m++) begin
+      cr_release[m] = 0;
+      cr_last_cycle[m] = 0;
       rd_list[m].delete();
       rack_q[m].delete();
       wr_list[m].delete();
@@ -1413,8 +1695,41 @@ module dz_tb_ace_ic #(
     end
   endfunction
 
+  // Handshakes of one master, for short cases (+ace_trace=M, +ace_trace_from, +ace_trace_to)
+  function automatic void trace(int unsigned m, ace_req_t req);
+    if (int'(m) != trace_master || cycle < trace_from || (trace_to >= 0 && cycle > trace_to)) return;
+    if (req.ar_valid && rsp_q[m].ar_ready) begin
+      $display("[trace] %0d: m%0d AR id %0h addr 0x%0h snoop %b", cycle, m, req.ar.id, req.ar.addr,
+               req.ar.snoop);
+    end
+    if (req.aw_valid && rsp_q[m].aw_ready) begin
+      $display("[trace] %0d: m%0d AW id %0h addr 0x%0h snoop %b", cycle, m, req.aw.id, req.aw.addr,
+               req.aw.snoop);
+    end
+    if (rsp_q[m].r_valid && req.r_ready && rsp_q[m].r.last) begin
+      $display("[trace] %0d: m%0d R last id %0h resp %b", cycle, m, rsp_q[m].r.id, rsp_q[m].r.resp);
+    end
+    if (rsp_q[m].b_valid && req.b_ready) begin
+      $display("[trace] %0d: m%0d B id %0h", cycle, m, rsp_q[m].b.id);
+    end
+    if (req.rack) $display("[trace] %0d: m%0d RACK", cycle, m);
+    if (req.wack) $display("[trace] %0d: m%0d WACK", cycle, m);
+    if (rsp_q[m].ac_valid && req.ac_ready) begin
+      $display("[trace] %0d: m%0d AC %b addr 0x%0h", cycle, m, rsp_q[m].ac.snoop, rsp_q[m].ac.addr);
+    end
+    if (rsp_q[m].ac_valid && !req.ac_ready) begin
+      $display("[trace] %0d: m%0d AC waits (%b addr 0x%0h)", cycle, m, rsp_q[m].ac.snoop,
+               rsp_q[m].ac.addr);
+    end
+    if (req.cr_valid && rsp_q[m].cr_ready) begin
+      $display("[trace] %0d: m%0d CR %b", cycle, m, req.cr.resp);
+    end
+    if (req.cd_valid && rsp_q[m].cd_ready && req.cd.last) $display("[trace] %0d: m%0d CD last", cycle, m);
+  endfunction
+
   // One master's handshakes of the last cycle
   function automatic void take_handshakes(int unsigned m, ace_req_t req);
+    if (trace_master >= 0) trace(m, req);
     if (req.ar_valid && rsp_q[m].ar_ready) accept_read(m, req);
     if (req.aw_valid && rsp_q[m].aw_ready) accept_write(m, req);
     if (req.w_valid && rsp_q[m].w_ready) begin
@@ -1492,6 +1807,7 @@ module dz_tb_ace_ic #(
     end
 
     if (rsp_q[m].ac_valid && req.ac_ready) begin
+      if (stream_active && stream_phase_on) stream_ac[m]++;
       ac_cur[m].ac_cycle = cycle;
       cr_wait[m].push_back(ac_cur[m]);
       ac_cur[m] = null;
@@ -1511,6 +1827,7 @@ module dz_tb_ace_ic #(
         stat.latency  = int'(cycle - snp.ac_cycle);
         snoop_stats[m].push_back(stat);
         snoops_done[m]++;
+        if (cr_bound != 0 && !snp.dvm) check_cr_latency(m, snp);
         if (snp.dvm) begin
           if (req.cr.resp != '0) begin
             ic_error($sformatf("master %0d: DVM snoop answered with CR %b", m, req.cr.resp));
@@ -1539,9 +1856,10 @@ module dz_tb_ace_ic #(
   function automatic void next_values(int unsigned m, ace_req_t req);
     rsp_next[m].ar_ready = ready_draw();
     rsp_next[m].aw_ready = ready_draw() && !aw_hold[m];
-    rsp_next[m].w_ready  = ready_draw() && !w_hold;
-    rsp_next[m].cr_ready = ready_draw() && !cr_hold[m];
-    rsp_next[m].cd_ready = ready_draw() && !cd_hold[m] && cycle >= cd_hold_until[m];
+    rsp_next[m].w_ready  = (cr_bound != 0 || ready_draw()) && !w_hold;
+    rsp_next[m].cr_ready = (cr_bound != 0 || ready_draw()) && !cr_hold[m];
+    rsp_next[m].cd_ready = (cr_bound != 0 || ready_draw()) && !cd_hold[m] &&
+                           cycle >= cd_hold_until[m];
 
     // A valid channel holds until its handshake
     if (!rsp_q[m].r_valid || req.r_ready) begin
@@ -1555,6 +1873,7 @@ module dz_tb_ace_ic #(
     if (!rsp_q[m].ac_valid || req.ac_ready) begin
       rsp_next[m].ac_valid = 1'b0;
       drive_ac(m);
+      if (stream_gate && !rsp_next[m].ac_valid) stream_starved[m]++;
     end
   endfunction
 
@@ -1571,6 +1890,7 @@ module dz_tb_ace_ic #(
         take_handshakes(m, ace_req_i[m]);
       end
       random_phantom();
+      stream_step();
       start_coherent();
       for (int unsigned m = 0; m < NumMasters; m++) begin
         next_values(m, ace_req_i[m]);

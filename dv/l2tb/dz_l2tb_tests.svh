@@ -14,6 +14,7 @@
   localparam addr_t NcBase = 64'h0800_0000;
   localparam addr_t DevBase = 64'h0900_0000;
   localparam addr_t FarBase = 64'h0400_0000;
+  localparam addr_t UnheldBase = 64'h0a00_0000;  // lines of the snoop stream no cache touches
 
   localparam logic [3:0] SnoopKinds[8] = '{
     AcSnoopReadOnce, AcSnoopReadShared, AcSnoopReadClean, AcSnoopReadNotSharedDirty,
@@ -291,6 +292,7 @@
                                            ic_problems));
       model.report();
       cover_report();
+      u_ic.stream_report();
       begin
         longint behind;
         behind = 0;
@@ -412,8 +414,24 @@
       if (pf_on) pf_enable(1'b1);
     endtask
 
+    // With +snoop_stream or +snoop_stream_rand the interconnect's snoop stream runs during the
+    // random traffic, over the pool, over as many lines of the same sets that no cache touches,
+    // and over 32 more such lines in consecutive sets
+    task stream_start();
+      if (!u_ic.stream_set) return;
+      foreach (pool[k]) begin
+        u_ic.add_stream_addr(pool[k][Cfg.pa_bits-1:0], 1'b1);
+        u_ic.add_stream_addr(addr_t'(UnheldBase + pool[k] - PoolBase), 1'b0);
+      end
+      for (int k = 0; k < 32; k++) begin
+        u_ic.add_stream_addr(addr_t'(UnheldBase + SetStride * 96 + k * LineBytes), 1'b0);
+      end
+      u_ic.stream_start();
+    endtask
+
     task t_random();
       if (pf_on) pf_enable(1'b1);
+      stream_start();
       if (reset_at > 0) begin
         fork
           random_phase(ops);
@@ -422,6 +440,7 @@
         wait fork;
       end
       random_phase(ops);
+      u_ic.stream_stop();
       final_check();
     endtask
 

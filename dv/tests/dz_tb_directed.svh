@@ -1957,11 +1957,30 @@
       end
     endtask
 
+    // With +snoop_stream or +snoop_stream_rand the interconnect's snoop stream runs during the
+    // random traffic, over the pool, over as many lines of the same sets that no cache touches,
+    // and over 32 more such lines in consecutive sets, which the same-set interlock does not
+    // slow down
+    task stream_start();
+      if (!u_ic.stream_set) begin
+        return;
+      end
+      foreach (pool[k]) begin
+        u_ic.add_stream_addr(pool[k][Cfg.pa_bits-1:0], 1'b1);
+        u_ic.add_stream_addr(addr_t'(UnheldBase + pool[k] - PoolBase), 1'b0);
+      end
+      for (int k = 0; k < 32; k++) begin
+        u_ic.add_stream_addr(addr_t'(UnheldBase + SetStride * 96 + k * LineBytes), 1'b0);
+      end
+      u_ic.stream_start();
+    endtask
+
     task t_random(string flavor);
       make_pool(16, 4);
       u_ic.set_mode_random();
       pf_enable_from_plusarg();
       scrub_from_plusarg();
+      stream_start();
       case (flavor)
         "stores": begin
           mix.load = 25;
@@ -1984,6 +2003,7 @@
         default: ;
       endcase
       random_traffic(ops);
+      u_ic.stream_stop();
       u_ic.set_phantom(0);
       final_check();
     endtask
@@ -2038,7 +2058,9 @@
       $display("RANDOM %s: ACE gaps %0d%%, core gaps %0d%%", flavor, u_ic.gap_pct, mix.gap_pct);
       pf_enable_from_plusarg();
       scrub_from_plusarg();
+      stream_start();
       random_traffic(ops);
+      u_ic.stream_stop();
       u_ic.set_phantom(0);
       u_ic.set_error_rates(0, 0);
       final_check();
@@ -2050,6 +2072,7 @@
       make_random_pool();
       u_ic.set_mode_random();
       u_ic.ready_pct = 40 + $urandom_range(60);
+      stream_start();
       for (int round = 0; round < 4; round++) begin
         fork
           random_traffic(100000);
@@ -2083,6 +2106,7 @@
       // a reset clears CTRL, so the scrubber is turned on for the last round only
       scrub_from_plusarg();
       random_traffic(ops);
+      u_ic.stream_stop();
       final_check();
     endtask
 

@@ -11,6 +11,7 @@
   localparam addr_t NcBase = 64'h0080_0000;
   localparam addr_t DevBase = 64'h0090_0000;
   localparam addr_t StreamBase = 64'h0100_0000;
+  localparam addr_t UnheldBase = 64'h0300_0000;  // lines of the snoop stream no cache touches
 
   string    test_name;
   int       seed;
@@ -34,6 +35,7 @@
   bit       fill_hold_log_on;
   longint   fill_hold_log[$];  // cycles of that hold while the log is on
   int       load_bound;        // +load_bound: cycles a taken load may wait for its answer
+  int       req_bound;         // +req_bound: the same for store-channel requests with an answer
   longint   load_age_worst;    // oldest outstanding load seen by that check
   bit       load_bound_hit;
   string    load_age_worst_name;
@@ -344,6 +346,15 @@
           $display("LOAD BURST cache %0d: %0d NC and device reads, %0d of them %s", c,
                    nc_r_last[c], nc_r_paired[c], "one cycle after another");
         end
+      end
+      u_ic.stream_report();
+      if (u_ic.cr_late != 0) begin
+        fail($sformatf("%0d CRs later than %0d cycles after their AC handshake", u_ic.cr_late,
+                       u_ic.cr_bound));
+      end
+      if (req_bound > 0) begin
+        $display("REQUEST BOUND oldest store-channel request seen %0d cycles, bound %0d",
+                 req_age_worst, req_bound);
       end
       if (load_bound > 0) begin
         $display("LOAD BOUND oldest outstanding load seen %0d cycles, bound %0d", load_age_worst,
@@ -718,26 +729,34 @@
   end
 
   // LOAD BOUND
-  // With +load_bound=N every load taken by a cache must be answered within N cycles.
-  // Checked every 16 cycles, so a late load is reported up to 15 cycles after its bound.
+  // With +load_bound=N every load taken by a cache must be answered within N cycles, and with
+  // +req_bound=N every store-channel request that has an answer (fence, AMO, SC, CBO).
+  // Checked every 16 cycles, so a late request is reported up to 15 cycles after its bound.
+  longint req_age_worst;
+
   always @(posedge clk) begin
-    if (load_bound > 0 && rst_n && cycle % 16 == 0 && !load_bound_hit) begin
+    if ((load_bound > 0 || req_bound > 0) && rst_n && cycle % 16 == 0 && !load_bound_hit) begin
       for (int c = 0; c < NumCaches; c++) begin
         if (ports[c] == null) continue;
         foreach (ports[c].inflight[k]) begin
           dz_tb_txn t;
           longint age;
+          int bound;
           t = ports[c].inflight[k];
-          if (!t.is_ld) continue;
+          if (!t.responds()) continue;
+          bound = t.is_ld ? load_bound : req_bound;
+          if (bound <= 0) continue;
           age = longint'(cycle) - t.issue_cycle;
-          if (age > load_age_worst) begin
+          if (!t.is_ld) begin
+            if (age > req_age_worst) req_age_worst = age;
+          end else if (age > load_age_worst) begin
             load_age_worst = age;
             load_age_worst_name = $sformatf("%s, taken in cycle %0d", t.name(), t.issue_cycle);
           end
-          if (age > load_bound && !load_bound_hit) begin
+          if (age > bound && !load_bound_hit) begin
             load_bound_hit = 1;
-            fail($sformatf("load not answered within %0d cycles: %s, taken in cycle %0d",
-                           load_bound, t.name(), t.issue_cycle));
+            fail($sformatf("%s not answered within %0d cycles: %s, taken in cycle %0d",
+                           t.is_ld ? "load" : "request", bound, t.name(), t.issue_cycle));
             for (int d = 0; d < NumCaches; d++) begin
               $display("  core %0d: %0d queued loads, %0d queued stores, %0d outstanding", d,
                        ports[d].ld_q.size(), ports[d].st_q.size(), ports[d].outstanding);
@@ -779,9 +798,12 @@
     void'($value$plusargs("cores=%d", active));
     void'($value$plusargs("ops=%d", ops));
     load_bound = 0;
+    req_bound = 0;
     load_age_worst = 0;
+    req_age_worst = 0;
     load_bound_hit = 0;
     void'($value$plusargs("load_bound=%d", load_bound));
+    void'($value$plusargs("req_bound=%d", req_bound));
     // longer runs outside CI
     begin
       int scale;

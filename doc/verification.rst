@@ -583,7 +583,7 @@ ACE lets the interconnect send a snoop in any cycle, so the interconnect model c
 - ``+snoop_stream_rand`` draws the pattern at every on phase (N from 1 to 8, K equal to N or N - 1 three times in four) with on phases of 300 to 4,000 cycles and off phases of 50 to 1,500.
 - ``+snoop_stream_held=P`` sends P% of the snoops to the test's pool (50 by default). The others go to lines that no cache touches, one in the set of each pool line and 32 in consecutive sets.
 
-Each stream snoop is a round of a master that is not modelled, sent to every cache, of ReadOnce, ReadClean, ReadNotSharedDirty, ReadShared, ReadUnique, CleanShared or CleanInvalid. A quarter of the rounds to lines no cache touches are MakeInvalid, which carries no data. MakeInvalid is not sent to pool lines, because it drops dirty data and the model would have to learn a write. A round holds its line until every CR and CD is in, like every round, so a line is snooped again only after the CR of its last snoop and never between a read's first R beat and its RACK. Two rounds are kept waiting for every cache, so a slot finds no snoop ready only when every free line is taken. The runs print the rounds, the on cycles and the AC handshakes of every cache.
+Each stream snoop is a round of a master that is not modelled, sent to every cache, of ReadOnce, ReadClean, ReadNotSharedDirty, ReadShared, ReadUnique, CleanShared or CleanInvalid. A quarter of the rounds to lines no cache touches are MakeInvalid, which carries no data (``+snoop_stream_dataless=P`` makes it P%). MakeInvalid is not sent to pool lines, because it drops dirty data and the model would have to learn a write. A round holds its line until every CR and CD is in, like every round, so a line is snooped again only after the CR of its last snoop and never between a read's first R beat and its RACK. Two rounds are kept waiting for every cache, so a slot finds no snoop ready only when every free line is taken. The runs print the rounds, the on cycles and the AC handshakes of every cache.
 
 ``+ace_cr_bound=N`` checks every CR against N cycles after its AC handshake (32 is the busy figure under Latencies in the specification). The figure assumes W taken without wait, so the interconnect then takes W, CR and CD in every cycle. A snoop whose line gets an AW handshake between its AC and its CR has waited for that write (the 16-cycle rule, or an AW held back by AWREADY), so it is not checked, and the snoops behind it are timed from its CR. A late CR is printed with the CR before it and fails the run at its end, so the run goes on and shows what else goes wrong.
 

@@ -264,6 +264,7 @@ module dz_tb_ace_ic #(
   int unsigned stream_on_cycles;   // 0 keeps the stream on
   int unsigned stream_off_cycles;
   int unsigned stream_held_pct;    // rounds on lines the caches use
+  int unsigned stream_dataless_pct;  // MakeInvalid among the rounds on the other lines
   int unsigned stream_max_open;
   bit          stream_phase_on;
   longint      stream_phase_end;
@@ -1191,7 +1192,8 @@ module dz_tb_ace_ic #(
   // +snoop_stream=K/N offers AC in K of every N cycles (N up to 8), +snoop_stream_on=C and
   // +snoop_stream_off=C alternate on and off phases (on for good without them), and
   // +snoop_stream_rand draws the pattern and both lengths at every on phase.
-  // +snoop_stream_held=P puts P% of the rounds on the lines the caches use (50 by default).
+  // +snoop_stream_held=P puts P% of the rounds on the lines the caches use (50 by default), and
+  // +snoop_stream_dataless=P makes P% of the others MakeInvalid (25 by default).
   function automatic void stream_from_plusargs();
     string pattern;
     stream_set        = 1'b0;
@@ -1202,6 +1204,7 @@ module dz_tb_ace_ic #(
     stream_on_cycles  = 0;
     stream_off_cycles = 0;
     stream_held_pct   = 50;
+    stream_dataless_pct = 25;
     stream_max_open   = 24;
     stream_rand       = $test$plusargs("snoop_stream_rand");
     if ($value$plusargs("snoop_stream=%s", pattern)) begin
@@ -1215,6 +1218,7 @@ module dz_tb_ace_ic #(
     void'($value$plusargs("snoop_stream_on=%d", stream_on_cycles));
     void'($value$plusargs("snoop_stream_off=%d", stream_off_cycles));
     void'($value$plusargs("snoop_stream_held=%d", stream_held_pct));
+    void'($value$plusargs("snoop_stream_dataless=%d", stream_dataless_pct));
   endfunction
 
   // Lines for the stream: held ones are those the caches use, the others no cache touches
@@ -1290,7 +1294,7 @@ module dz_tb_ace_ic #(
     txn.ar_cycle = cycle;
     txn.stream   = 1'b1;
     // MakeInvalid discards dirty data, so it goes only to lines no cache holds
-    if (!held && chance_pct(25)) begin
+    if (!held && chance_pct(stream_dataless_pct)) begin
       txn.phantom_snoop = dz_pkg::AcSnoopMakeInvalid;
       stream_rounds_dataless++;
     end else begin

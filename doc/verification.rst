@@ -587,6 +587,8 @@ Each stream snoop is a round of a master that is not modelled, sent to every cac
 
 ``+ace_cr_bound=N`` checks every CR against N cycles after its AC handshake (32 is the busy figure under Latencies in the specification). The figure assumes W taken without wait, so the interconnect then takes W, CR and CD in every cycle. A snoop whose line gets an AW handshake between its AC and its CR has waited for that write (the 16-cycle rule, or an AW held back by AWREADY), so it is not checked, and the snoops behind it are timed from its CR. A late CR is printed with the CR before it and fails the run at its end, so the run goes on and shows what else goes wrong.
 
+The ``sweep_snoop_stream_`` lines of ``dv/tests/sweep.list`` run the streams at every L1 build with ``+load_bound=2000``, ``+req_bound=5000`` and ``+ace_cr_bound=32``: ``2of3`` and ``1of1`` send only snoops that carry data to lines no cache touches (the 1/1 stream in phases of 8,000 cycles on and 2,000 off), ``5of6`` runs in phases of 6,000 and 1,000 cycles with a quarter of the snoops on the pool and MakeInvalid at 10%, and ``3of4`` and ``rand`` use the default shares. The ``l2tb_snoop_stream_`` lines do the same at every L2 build without the CR check, because the L1 agents of the random test answer probes later than the L2 figures assume. They print the worst CR instead, and their 1/1 stream stays on, so an acquire that it keeps out trips the watchdog. ``top_snoop_stream_rand`` and ``top_b2_snoop_stream_rand`` run random streams in CI.
+
 Longer runs outside CI
 ----------------------
 

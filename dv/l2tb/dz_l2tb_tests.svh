@@ -293,6 +293,12 @@
       model.report();
       cover_report();
       u_ic.stream_report();
+      if (u_ic.stream_set) begin
+        for (int k = 0; k < int'(NumL2s); k++) begin
+          $display("SNOOP STREAM L2 %0d: worst CR %0d cycles after the AC handshake", k,
+                   u_ic.snoop_stat_max(k));
+        end
+      end
       begin
         longint behind;
         behind = 0;

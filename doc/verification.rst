@@ -589,7 +589,7 @@ Each stream snoop is a round of a master that is not modelled, sent to every cac
 
 The ``sweep_snoop_stream_`` lines of ``dv/tests/sweep.list`` run the streams at every L1 build with ``+load_bound=2000``, ``+req_bound=5000`` and ``+ace_cr_bound=32``: ``2of3`` and ``1of1`` send only snoops that carry data to lines no cache touches (the 1/1 stream in phases of 8,000 cycles on and 2,000 off), ``5of6`` runs in phases of 6,000 and 1,000 cycles with a quarter of the snoops on the pool and MakeInvalid at 10%, and ``3of4`` and ``rand`` use the default shares. The ``l2tb_snoop_stream_`` lines do the same at every L2 build without the CR check, because the L1 agents of the random test answer probes later than the L2 figures assume. They print the worst CR instead, and their 1/1 stream stays on, so an acquire that it keeps out trips the watchdog. ``top_snoop_stream_rand`` and ``top_b2_snoop_stream_rand`` run random streams in CI.
 
-On the RTL of 829cda6 the 50 L1 lines of two seeds each (``--seeds 1:2``) gave 30 passes and 20 failures, all at builds 0 and 6. Builds 2, 4 and 7 passed every run, and build 2, with two snoop entries, takes AC in about one cycle of four whatever the pattern.
+On the RTL of 829cda6 the 50 L1 lines of two seeds each (``--seeds 1:2``) gave 32 passes and 18 failures, all at builds 0 and 6. Builds 2, 4 and 7 passed every run, and build 2, with two snoop entries, takes AC in about one cycle of four whatever the pattern.
 
 .. list-table:: Failing stream runs on 829cda6 (unanswered load, late CR only)
    :header-rows: 1
@@ -613,7 +613,7 @@ On the RTL of 829cda6 the 50 L1 lines of two seeds each (``--seeds 1:2``) gave 3
      - 0, 1
      - 0, 2
 
-A load is left unanswered in 7 of the 8 runs that send only snoops with data to lines no cache holds at 2/3 or 1/1 at builds 0 and 6, for example ``long_mix`` seed 2 at build 0 with the 2/3 stream: cache 0 takes a 4-byte load of 0x100010 in cycle 14,983, three cycles after a load of 0x100000 was answered, while its AC handshakes fall in two of every three cycles with a CR for each. The load is still unanswered in cycle 16,992. With the default shares of the other lines the same patterns leave no load unanswered, because MakeInvalid, snoops of the pool's few sets and the snoops of the caches' own reads break the period. The late CRs come in two forms. Snoops queued behind one held by an LR window (30 and 31 cycles) get their CR 33 to 35 cycles after their AC, since CRs leave in AC order after the held snoop's CD. In ``long_atomics`` seed 2 at build 6 with the 3/4 stream, a ReadUnique of 0x112000 taken in cycle 129 waits for an AMO of 0x112058 of the same cache, answered in cycle 153, and gets its CR in cycle 161, 32 cycles after its AC against the 24 of the AMO row, and the CleanInvalid taken behind it in cycle 130 gets its CR in cycle 165, 35 cycles after.
+A load is left unanswered in 7 of the 8 runs that send only snoops with data to lines no cache holds at 2/3 or 1/1 at builds 0 and 6, for example ``long_mix`` seed 2 at build 0 with the 2/3 stream: cache 0 takes a 4-byte load of 0x100010 in cycle 14,983, three cycles after a load of 0x100000 was answered, while its AC handshakes fall in two of every three cycles with a CR for each. The load is still unanswered in cycle 16,992. One ``5of6`` run at build 6, with a quarter of the snoops on the pool, leaves a load unanswered too. The ``3of4`` and ``rand`` runs leave none, and neither do short ``random`` runs of the default shares with the 2/3 and 5/6 patterns, because MakeInvalid, snoops of the pool's few sets and the snoops of the caches' own reads break the period. The late CRs come in two forms. Snoops queued behind one held by an LR window (30 and 31 cycles) get their CR 33 to 35 cycles after their AC, since CRs leave in AC order after the held snoop's CD. In ``long_atomics`` seed 2 at build 6 with the 3/4 stream, a ReadUnique of 0x112000 taken in cycle 129 waits for an AMO of 0x112058 of the same cache, answered in cycle 153, and gets its CR in cycle 161, 32 cycles after its AC against the 24 of the AMO row, and the CleanInvalid taken behind it in cycle 130 gets its CR in cycle 165, 35 cycles after.
 
 Longer runs outside CI
 ----------------------

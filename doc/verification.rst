@@ -575,6 +575,51 @@ Four more plusargs of the ``random`` and ``long`` tests are off by default, and 
 - ``+scrub_interval=N`` writes N to SCRUB_INTERVAL and sets CTRL.SCRUB_EN in every cache before the traffic. ``+scrub_rand`` does the same with an interval of 0 to 8 drawn per cache from the seed. A reset clears CTRL, so ``long_reset`` turns the scrubber on after its last reset only.
 - ``+load_burst=W`` adds load bursts to the mix with weight W, against about 100 for the other kinds. A burst loads one line of the pool and waits for the answer. It then drives two to eight NC and device loads over four ordering IDs, followed by 8 to 40 loads, seven in eight of them to that line and the others to any line of the pool, all in consecutive cycles. The NC and device reads therefore come back one after another while the load pipe answers hits and replays. Runs with bursts print how many NC and device reads had their last R beat in the cycle after another's.
 - ``+load_bound=N`` fails a run when a load taken by a cache is still unanswered N cycles later, and prints the oldest load it saw. The watchdog misses such a load while other requests make progress. The specification gives no such bound, so N is a margin over what the runs show, and a failure is a case to trace.
+- ``+req_bound=N`` does the same for the store-channel requests that are answered (fences, AMOs, SC and CBOs).
+
+Snoop streams
+-------------
+
+ACE lets the interconnect send a snoop in any cycle, so the interconnect model can send them in a fixed pattern. It reads these plusargs itself, and the ``random`` and ``long`` tests of the L1 testbench and the ``random`` test of the L2 testbench start the stream once the caches are ready and stop it before the final check:
+
+- ``+snoop_stream=K/N`` offers AC in the first K of every N cycles, with N up to 8. An AC that is not taken stays valid, so the cache's AC ready decides how many are taken.
+- ``+snoop_stream_on=C`` and ``+snoop_stream_off=C`` alternate on and off phases of C cycles. Without them the stream stays on.
+- ``+snoop_stream_rand`` draws the pattern at every on phase (N from 1 to 8, K equal to N or N - 1 three times in four) with on phases of 300 to 4,000 cycles and off phases of 50 to 1,500.
+- ``+snoop_stream_held=P`` sends P% of the snoops to the test's pool (50 by default). The others go to lines that no cache touches, one in the set of each pool line and 32 in consecutive sets.
+
+Each stream snoop is a round of a master that is not modelled, sent to every cache, of ReadOnce, ReadClean, ReadNotSharedDirty, ReadShared, ReadUnique, CleanShared or CleanInvalid. A quarter of the rounds to lines no cache touches are MakeInvalid, which carries no data (``+snoop_stream_dataless=P`` makes it P%). MakeInvalid is not sent to pool lines, because it drops dirty data and the model would have to learn a write. A round holds its line until every CR and CD is in, like every round, so a line is snooped again only after the CR of its last snoop and never between a read's first R beat and its RACK. Two rounds are kept waiting for every cache, so a slot finds no snoop ready only when every free line is taken. The runs print the rounds, the on cycles and the AC handshakes of every cache.
+
+``+ace_cr_bound=N`` checks every CR against N cycles after its AC handshake (32 is the busy figure under Latencies in the specification). The figure assumes W taken without wait, so the interconnect then takes W, CR and CD in every cycle. A snoop whose line gets an AW handshake between its AC and its CR has waited for that write (the 16-cycle rule, or an AW held back by AWREADY), so it is not checked, and the snoops behind it are timed from its CR. A late CR is printed with the CR before it and fails the run at its end, so the run goes on and shows what else goes wrong.
+
+The ``sweep_snoop_stream_`` lines of ``dv/tests/sweep.list`` run the streams at every L1 build with ``+load_bound=2000``, ``+req_bound=5000`` and ``+ace_cr_bound=32``: ``2of3`` and ``1of1`` send only snoops that carry data to lines no cache touches (the 1/1 stream in phases of 8,000 cycles on and 2,000 off), ``5of6`` runs in phases of 6,000 and 1,000 cycles with a quarter of the snoops on the pool and MakeInvalid at 10%, and ``3of4`` and ``rand`` use the default shares. The ``l2tb_snoop_stream_`` lines do the same at every L2 build without the CR check, because the L1 agents of the random test answer probes later than the L2 figures assume. They print the worst CR instead, and their 1/1 stream stays on, so an acquire that it keeps out trips the watchdog. ``top_snoop_stream_rand`` and ``top_b2_snoop_stream_rand`` run random streams in CI.
+
+On the RTL of 829cda6 the 50 L1 lines of two seeds each (``--seeds 1:2``) gave 32 passes and 18 failures, all at builds 0 and 6. Builds 2, 4 and 7 passed every run, and build 2, with two snoop entries, takes AC in about one cycle of four whatever the pattern.
+
+.. list-table:: Failing stream runs on 829cda6 (unanswered load, late CR only)
+   :header-rows: 1
+
+   * - Line
+     - Build 0
+     - Build 6
+   * - ``2of3``
+     - 2, 0
+     - 1, 1
+   * - ``5of6``
+     - 0, 1
+     - 1, 1
+   * - ``1of1``
+     - 2, 0
+     - 2, 0
+   * - ``3of4``
+     - 0, 2
+     - 0, 2
+   * - ``rand``
+     - 0, 1
+     - 0, 2
+
+A load is left unanswered in 7 of the 8 runs that send only snoops with data to lines no cache holds at 2/3 or 1/1 at builds 0 and 6, for example ``long_mix`` seed 2 at build 0 with the 2/3 stream: cache 0 takes a 4-byte load of 0x100010 in cycle 14,983, three cycles after a load of 0x100000 was answered, while its AC handshakes fall in two of every three cycles with a CR for each. The load is still unanswered in cycle 16,992. One ``5of6`` run at build 6, with a quarter of the snoops on the pool, leaves a load unanswered too. The ``3of4`` and ``rand`` runs leave none, and neither do short ``random`` runs of the default shares with the 2/3 and 5/6 patterns, because MakeInvalid, snoops of the pool's few sets and the snoops of the caches' own reads break the period. The late CRs come in two forms. Snoops queued behind one held by an LR window (30 and 31 cycles) get their CR 33 to 35 cycles after their AC, since CRs leave in AC order after the held snoop's CD. In ``long_atomics`` seed 2 at build 6 with the 3/4 stream, a ReadUnique of 0x112000 taken in cycle 129 waits for an AMO of 0x112058 of the same cache, answered in cycle 153, and gets its CR in cycle 161, 32 cycles after its AC against the 24 of the AMO row, and the CleanInvalid taken behind it in cycle 130 gets its CR in cycle 165, 35 cycles after.
+
+The four L2 lines at build 1 passed with seeds 1 and 2. The L2 takes AC in about one cycle of two whatever the pattern, so even the 1/1 stream leaves room for acquires, and the worst CR of these runs was 70 cycles, with the agents answering most probes later than the 3 cycles the L2 figures assume.
 
 Longer runs outside CI
 ----------------------

@@ -267,6 +267,37 @@ module dz_pipe_l2_main_arb #(
 
   assign pf_ok = pf_valid_i && !init_active_i && !set_busy(pf_line_i[SetBits-1:0]);
 
+  // SNOOP TURNS
+  // Once three snoops have gone since the last turn, a cycle in which a snoop and other work
+  // could both go admits the other work instead, so a snoop in every cycle cannot keep acquires
+  // out. An acquire of the offered snoop's own line never takes the turn, because a woken snoop
+  // must be decided before an acquire of its line can open the next probe job.
+  localparam int unsigned SnoopRun = 3;
+  localparam int unsigned RunBits = 2;
+
+  logic [LineAddr-1:0] acq_line;
+  logic                acq_snp_line;  // acquire of the line the offered snoop names
+  logic                turn_work;
+  logic                snp_turn;
+  logic                turn_taken;
+  logic [ RunBits-1:0] snp_run_q;  // snoops admitted since the last turn, saturating
+
+  assign acq_line = acq_i.addr[Cfg.pa_bits-1:dz_offset_bits(Cfg)];
+  assign acq_snp_line = (acq_line == snp_line_i);
+  assign turn_work = pd_ok || put_ok || (acq_ok && !acq_snp_line) || fl_ok || pf_ok || rp_ok;
+  assign snp_turn = snp_ok && turn_work && (snp_run_q == RunBits'(SnoopRun));
+  assign turn_taken = snp_turn && !inst_ok && !(rp_ok && rp_urgent) && !rp_hold;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snp_run_q <= '0;
+    end else if (turn_taken) begin
+      snp_run_q <= '0;
+    end else if (snp_ready_o && (snp_run_q != RunBits'(SnoopRun))) begin
+      snp_run_q <= snp_run_q + RunBits'(1);
+    end
+  end
+
   // STAGE 0: ARBITRATION
   logic s0_valid;
   op_t  s0_op;
@@ -305,7 +336,7 @@ module dz_pipe_l2_main_arb #(
       s0_writes  = 1'b1;
     end else if (rp_hold) begin
       s0_valid = 1'b0;
-    end else if (snp_ok) begin
+    end else if (snp_ok && !snp_turn) begin
       snp_ready_o = 1'b1;
       s0_op.kind  = OP_SNOOP;
       s0_op.line  = snp_line_i;
@@ -330,10 +361,10 @@ module dz_pipe_l2_main_arb #(
       s0_op.has_data = put_writes;
       s0_op.poison   = put_poison_i[put_idx];
       s0_writes      = put_writes;
-    end else if (acq_ok) begin
+    end else if (acq_ok && !(snp_turn && acq_snp_line)) begin
       acq_ready_o = 1'b1;
       s0_op.kind = OP_ACQ;
-      s0_op.line = acq_i.addr[Cfg.pa_bits-1:dz_offset_bits(Cfg)];
+      s0_op.line = acq_line;
       s0_op.idx = IdxBits'(acq_idx_i);
       s0_op.src = acq_src_i;
       s0_op.tag = acq_i.tag;
@@ -467,6 +498,15 @@ module dz_pipe_l2_main_arb #(
     assert property (@(posedge clk_i) disable iff (!rst_ni) int'(credit_q[port]) <= GntDepth)
     else $error("dz_pipe_l2_main_arb: more grant credits than queue slots");
   end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (snp_ready_o && turn_work) [* SnoopRun] |=> !(snp_ready_o && turn_work))
+  else $error("dz_pipe_l2_main_arb: more than three snoops in a row while other work waited");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   turn_taken |-> !snp_ready_o && s0_valid && (s0_op.kind != OP_SNOOP) &&
+                   !(acq_ready_o && acq_snp_line))
+  else $error("dz_pipe_l2_main_arb: turn cycle admitted a snoop, nothing, or the snoop's line");
 `endif
 
 endmodule

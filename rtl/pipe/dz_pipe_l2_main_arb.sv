@@ -499,8 +499,22 @@ module dz_pipe_l2_main_arb #(
     else $error("dz_pipe_l2_main_arb: more grant credits than queue slots");
   end
 
+  // Snoops admitted while other work could go, since other work last went
+  logic [2:0] check_run_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_run_q <= '0;
+    end else if (s0_valid && !(s0_op.kind inside {OP_SNOOP, OP_INSTALL}) &&
+                 !(rp_ok && rp_urgent)) begin
+      check_run_q <= '0;
+    end else if (snp_ready_o && turn_work && (check_run_q != '1)) begin
+      check_run_q <= check_run_q + 3'd1;
+    end
+  end
+
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (snp_ready_o && turn_work) [* SnoopRun] |=> !(snp_ready_o && turn_work))
+                   snp_ready_o && turn_work |-> int'(check_run_q) < SnoopRun)
   else $error("dz_pipe_l2_main_arb: more than three snoops in a row while other work waited");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -40,6 +40,7 @@ module dz_pipe_l2_main #(
     input logic [SetBits-1:0] rp_set_i,
     input logic [WayBits-1:0] rp_way_i,
     input logic rp_urgent_i,  // a demand repair waits
+    input logic rp_demand_i,  // a repair, not the timed walk
     input logic [2:0] rp_source_i,
     output logic [1:0] repair_valid_o,  // repairs posted by accesses that met an error
     output logic [1:0][SetBits-1:0] repair_set_o,
@@ -462,6 +463,7 @@ module dz_pipe_l2_main #(
       .rp_set_i          (rp_set_i),
       .rp_way_i          (rp_way_i),
       .rp_urgent_i       (rp_urgent_i),
+      .rp_demand_i       (rp_demand_i),
       .rp_source_i       (rp_source_i),
       .fl_valid_i        (fl_valid_i),
       .fl_ready_o        (fl_ready_o),

@@ -26,6 +26,7 @@ module dz_pipe_l2_main_arb #(
     input logic [SetBits-1:0] rp_set_i,
     input logic [WayBits-1:0] rp_way_i,
     input logic rp_urgent_i,
+    input logic rp_demand_i,  // a repair, not the timed walk
     input logic [2:0] rp_source_i,
     // Whole-cache flush
     input logic fl_valid_i,
@@ -268,30 +269,74 @@ module dz_pipe_l2_main_arb #(
   assign pf_ok = pf_valid_i && !init_active_i && !set_busy(pf_line_i[SetBits-1:0]);
 
   // SNOOP TURNS
-  // Once three snoops have gone since the last turn, a cycle in which a snoop and other work
-  // could both go admits the other work instead, so a snoop in every cycle cannot keep acquires
-  // out. An acquire of the offered snoop's own line never takes the turn, because a woken snoop
-  // must be decided before an acquire of its line can open the next probe job.
+  // After three snoops in a row, a cycle in which a snoop and the cache's own work could both go
+  // is a turn and admits the own work. A Put goes first, because probe answers queue behind Puts
+  // on the release channel. Otherwise the turn rotates over the classes below. The timed scrub
+  // and repairs of sets without an open probe job take no turn.
   localparam int unsigned SnoopRun = 3;
   localparam int unsigned RunBits = 2;
+  localparam int unsigned TurnClasses = 5;
+  localparam int unsigned TurnMerge = 0;
+  localparam int unsigned TurnAcquire = 1;
+  localparam int unsigned TurnFlush = 2;
+  localparam int unsigned TurnPrefetch = 3;
+  localparam int unsigned TurnRepair = 4;
 
-  logic [LineAddr-1:0] acq_line;
-  logic                acq_snp_line;  // acquire of the line the offered snoop names
-  logic                turn_work;
-  logic                snp_turn;
-  logic                turn_taken;
-  logic [ RunBits-1:0] snp_run_q;  // snoops admitted since the last turn, saturating
+  logic [   LineAddr-1:0] acq_line;
+  logic                   acq_snp_line;  // acquire of the line the offered snoop names
+  logic                   rp_job;  // repair kept out by an open probe job of its set
+  logic [TurnClasses-1:0] turn_req;
+  logic [TurnClasses-1:0] turn_gnt;
+  logic                   turn_work;
+  logic                   snp_turn;
+  logic                   turn_taken;
+  logic                   turn_rotate;
+  logic                   own_taken;
+  logic [    RunBits-1:0] snp_run_q;  // snoops admitted in a row, saturating
 
   assign acq_line = acq_i.addr[Cfg.pa_bits-1:dz_offset_bits(Cfg)];
   assign acq_snp_line = (acq_line == snp_line_i);
-  assign turn_work = pd_ok || put_ok || (acq_ok && !acq_snp_line) || fl_ok || pf_ok || rp_ok;
+  assign rp_job = rp_ok && rp_demand_i && rp_set_job;
+
+  // A snoop sent again behind an undecided snoop of its line holds no line claim, so an acquire
+  // of the offered snoop's line never takes a turn. The snoop must be decided before that acquire
+  // can open the next probe job of the line.
+  always_comb begin
+    turn_req               = '0;
+    turn_req[TurnMerge]    = pd_ok;
+    turn_req[TurnAcquire]  = acq_ok && !acq_snp_line;
+    turn_req[TurnFlush]    = fl_ok;
+    turn_req[TurnPrefetch] = pf_ok;
+    turn_req[TurnRepair]   = rp_job;
+  end
+
+  assign turn_work = put_ok || (turn_req != '0);
   assign snp_turn = snp_ok && turn_work && (snp_run_q == RunBits'(SnoopRun));
   assign turn_taken = snp_turn && !inst_ok && !(rp_ok && rp_urgent) && !rp_hold;
+  assign turn_rotate = turn_taken && !put_ok;
+
+  dz_rr_arb #(
+      .N(TurnClasses)
+  ) u_turn_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (turn_req & {TurnClasses{turn_rotate}}),
+      .hold_i     (1'b0),
+      .gnt_o      (turn_gnt),
+      .gnt_index_o(),
+      .gnt_valid_o()
+  );
+
+  // Cycles taken by an install or an urgent repair, or held for one, leave the count as it is.
+  // Counting them as a break would let a stream of snoops that post repairs keep the count
+  // below three.
+  assign own_taken = pd_merge_take || (put_ready_o != '0) || acq_ready_o || fl_ready_o ||
+                     pf_ready_o || (rp_ready_o && rp_job);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       snp_run_q <= '0;
-    end else if (turn_taken) begin
+    end else if (!snp_ok || own_taken) begin
       snp_run_q <= '0;
     end else if (snp_ready_o && (snp_run_q != RunBits'(SnoopRun))) begin
       snp_run_q <= snp_run_q + RunBits'(1);
@@ -342,7 +387,7 @@ module dz_pipe_l2_main_arb #(
       s0_op.line  = snp_line_i;
       s0_op.idx   = IdxBits'(snp_slot_i);
       s0_op.snoop = snp_type_i;
-    end else if (pd_ok) begin
+    end else if (pd_ok && (!turn_taken || turn_gnt[TurnMerge])) begin
       pd_merge_take    = 1'b1;
       s0_op.kind       = OP_MERGE;
       s0_op.line       = pd_line_i;
@@ -361,7 +406,7 @@ module dz_pipe_l2_main_arb #(
       s0_op.has_data = put_writes;
       s0_op.poison   = put_poison_i[put_idx];
       s0_writes      = put_writes;
-    end else if (acq_ok && !(snp_turn && acq_snp_line)) begin
+    end else if (acq_ok && (!turn_taken || turn_gnt[TurnAcquire])) begin
       acq_ready_o = 1'b1;
       s0_op.kind = OP_ACQ;
       s0_op.line = acq_line;
@@ -371,19 +416,19 @@ module dz_pipe_l2_main_arb #(
       s0_op.acq_op = acq_i.op;
       s0_writes = acq_writes;
       credit_take[acq_src_i] = 1'b1;
-    end else if (fl_ok) begin
+    end else if (fl_ok && (!turn_taken || turn_gnt[TurnFlush])) begin
       fl_ready_o       = 1'b1;
       s0_op.kind       = OP_FLUSH;
       s0_op.line       = LineAddr'(fl_set_i);
       s0_op.way        = fl_way_i;
       s0_op.invalidate = fl_invalidate_i;
       s0_op.probed     = fl_probed_i;
-    end else if (pf_ok) begin
+    end else if (pf_ok && (!turn_taken || turn_gnt[TurnPrefetch])) begin
       pf_ready_o     = 1'b1;
       s0_op.kind     = OP_PREFETCH;
       s0_op.line     = pf_line_i;
       s0_op.prefetch = 1'b1;
-    end else if (rp_ok) begin
+    end else if (rp_ok && (!turn_taken || turn_gnt[TurnRepair])) begin
       rp_ready_o = 1'b1;
       s0_op      = rp_op;
       s0_writes  = 1'b1;
@@ -499,28 +544,60 @@ module dz_pipe_l2_main_arb #(
     else $error("dz_pipe_l2_main_arb: more grant credits than queue slots");
   end
 
-  // Snoops admitted while other work could go, since other work last went
+  // Snoops admitted in a row, from the operations stage 0 let through
+  logic       check_snp_wins;
+  logic       check_own;
   logic [2:0] check_run_q;
+
+  assign check_snp_wins = snp_valid_i && !set_busy(snp_line_i[SetBits-1:0]);
+  assign check_own = s0_valid &&
+                     ((s0_op.kind inside {OP_MERGE, OP_PUT, OP_ACQ, OP_FLUSH, OP_PREFETCH}) ||
+                      ((s0_op.kind == OP_REPAIR) && rp_demand_i && rp_set_job));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       check_run_q <= '0;
-    end else if (s0_valid && !(s0_op.kind inside {OP_SNOOP, OP_INSTALL}) &&
-                 !(rp_ok && rp_urgent)) begin
+    end else if (!check_snp_wins || check_own) begin
       check_run_q <= '0;
-    end else if (snp_ready_o && turn_work && (check_run_q != '1)) begin
+    end else if (snp_ready_o && (check_run_q != '1)) begin
       check_run_q <= check_run_q + 3'd1;
     end
   end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    snp_ready_o && turn_work |-> int'(check_run_q) < SnoopRun)
-  else $error("dz_pipe_l2_main_arb: more than three snoops in a row while other work waited");
+  else $error("dz_pipe_l2_main_arb: fourth snoop in a row while other work could go");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   turn_taken |-> !snp_ready_o && s0_valid && (s0_op.kind != OP_SNOOP) &&
-                   !(acq_ready_o && acq_snp_line))
+                   turn_taken |-> !snp_ready_o && check_own && !(acq_ready_o && acq_snp_line))
   else $error("dz_pipe_l2_main_arb: turn cycle admitted a snoop, nothing, or the snoop's line");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   turn_taken && put_ok |-> s0_op.kind == OP_PUT)
+  else $error("dz_pipe_l2_main_arb: turn passed over an admissible Put");
+
+  // Rotating turns at which a class could go and another went, since the class last went. A
+  // turn at which the class cannot go starts the count again.
+  logic [2:0] check_skip_q[TurnClasses];
+
+  for (genvar class_idx = 0; class_idx < TurnClasses; class_idx++) begin : gen_turn_checks
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        check_skip_q[class_idx] <= '0;
+      end else if (turn_rotate) begin
+        if (turn_gnt[class_idx] || !turn_req[class_idx]) begin
+          check_skip_q[class_idx] <= '0;
+        end else begin
+          check_skip_q[class_idx] <= check_skip_q[class_idx] + 3'd1;
+        end
+      end
+    end
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     turn_rotate && turn_req[class_idx] |->
+                     int'(check_skip_q[class_idx]) < TurnClasses - 1 || turn_gnt[class_idx])
+    else $error("dz_pipe_l2_main_arb: turn class passed over five turns in a row");
+  end
 `endif
 
 endmodule

@@ -1055,6 +1055,7 @@ module dz_l2_cache #(
   logic [SetBits-1:0]                rp_set;
   logic [WayBits-1:0]                rp_way;
   logic                              rp_urgent;
+  logic                              rp_demand;
   logic [2:0]                        rp_source;
   logic [1:0]                        repair_valid;
   logic [1:0][SetBits-1:0]           repair_set;
@@ -1085,7 +1086,7 @@ module dz_l2_cache #(
       .req_ready_i    (rp_ready),
       .req_set_o      (rp_set),
       .req_way_o      (rp_way),
-      .req_demand_o   (),
+      .req_demand_o   (rp_demand),
       .req_urgent_o   (rp_urgent),
       .req_source_o   (rp_source)
   );
@@ -1166,6 +1167,7 @@ module dz_l2_cache #(
       .rp_set_i           (rp_set),
       .rp_way_i           (rp_way),
       .rp_urgent_i        (rp_urgent),
+      .rp_demand_i        (rp_demand),
       .rp_source_i        (rp_source),
       .fl_valid_i         (fl_valid),
       .fl_ready_o         (fl_ready),

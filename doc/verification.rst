@@ -156,7 +156,7 @@ Each of these directed tests sets up one rule of the specification at the L2 por
    * - ``l2tb_grant_probe_fill_b1``, ``l2tb_grant_probe_fill_b5``
      - L1 0 misses with GetShared or GetUnique, the read takes 60 cycles, and a MakeInvalid, ReadUnique, CleanInvalid or ReadShared snoop of the line reaches L2 0 0 to 40 cycles after the AR, so it is ordered first. Both L1s answer its early probes 40 cycles after the probe handshake. No beat of the grant to L1 0 may come before L1 0's answer. The test counts the rounds whose first R beat arrived while that probe was unanswered, and fails when a snoop type has none or when an R came before the snoop's CR
    * - ``l2tb_snoop_stream_every_b1``, ``_2of3_b1``, ``_5of6_b1``, and the same at build 5
-     - the interconnect offers L2 0 a ReadOnce, ReadShared, CleanInvalid or MakeInvalid snoop in every cycle, in 2 of 3 or in 5 of 6, a line again only after the CR of its last snoop and never between the first R beat of an L2 0 read of it and its RACK. First the stream covers lines held by no cache and lines held by L2 0 alone while L1 0 sends one GetShared or GetUnique at a time (24 hits and 8 misses, each in a set of its own). Every acquire must be granted within 400 cycles and every hit within 12 cycles of its request, the 9-cycle hit plus the three snoops that the main pipe may admit ahead of it. Then the stream covers lines the L1s hold and lines held by no cache while both L1s of L2 0 keep up to four jobs each (GetShared, GetUnique, Puts, half of them followed by a GetShared of the line, Clean, Flush and Inval). Every job must finish within 400 cycles of being made, and no release transfer may wait 400 cycles. The worst CR of each phase is printed against the 8-cycle and 32-cycle figures and not judged. The L1s never store, because these snoops come from no transaction round and their dirty data would reach no memory. On the RTL of 829cda6, where snoops go ahead of acquires, the every-cycle run at build 1 fails: a GetShared hit of L1 0 taken in cycle 3,761 is granted only in cycle 4,171, 11 cycles after the stream stops, while L2 0 takes a snoop in each of the 400 cycles between. Hits take up to 21 cycles there, 17 cycles in 5 of 6 at build 1, and 13 cycles in every cycle and in 5 of 6 at build 5, where L2 0 holds ACREADY low in about half of the cycles. The 2-of-3 runs pass, and no job of the second phase was late in any run
+     - the interconnect offers L2 0 a ReadOnce, ReadShared, CleanInvalid or MakeInvalid snoop in every cycle, in 2 of 3 or in 5 of 6, a line again only after the CR of its last snoop and never between the first R beat of an L2 0 read of it and its RACK. First the stream covers lines held by no cache and lines held by L2 0 alone while L1 0 sends one GetShared or GetUnique at a time (24 hits and 8 misses, each in a set of its own). Every acquire must be granted within 400 cycles and every hit within 28 cycles of its request, the 9-cycle hit plus three snoops and four turns of other work (the stream's snoops queue merges) that the main pipe may admit ahead of it (specification, Snoop turns). Then the stream covers lines the L1s hold and lines held by no cache while both L1s of L2 0 keep up to four jobs each (GetShared, GetUnique, Puts, half of them followed by a GetShared of the line, Clean, Flush and Inval). Every job must finish within 400 cycles of being made, and no release transfer may wait 400 cycles. The worst CR of each phase is printed against the 8-cycle and 32-cycle figures and not judged. The L1s never store, because these snoops come from no transaction round and their dirty data would reach no memory. On the RTL of 829cda6, where snoops go ahead of acquires, the every-cycle run at build 1 fails: a GetShared hit of L1 0 taken in cycle 3,761 is granted only in cycle 4,171, 11 cycles after the stream stops, while L2 0 takes a snoop in each of the 400 cycles between. Hits take up to 21 cycles there, 17 cycles in 5 of 6 at build 1, and 13 cycles in every cycle and in 5 of 6 at build 5, where L2 0 holds ACREADY low in about half of the cycles. The 2-of-3 runs pass, and no job of the second phase was late in any run. With snoop turns every run passes, and the worst hit takes 13 cycles
 
 Stress runs
 -----------

@@ -9,11 +9,15 @@
 
     // An idle L2 sends the first grant beat of a hit HitTarget cycles after the request
     // handshake. While other work waits, the main pipe admits at most SnoopTurn snoops in a row
-    // and then gives that work a cycle, so an acquire that is the only request of its L2, in a
-    // set that no snoop of the stream uses, enters main-pipe stage 0 at most SnoopTurn cycles
-    // later than without the stream, and its grant follows by the same fixed stages.
+    // and then gives a turn to one class of that work, in rotation over TurnClasses classes
+    // (specification, Snoop turns). The stream's own snoops queue merges, so the acquire may
+    // wait for every other class once: it enters main-pipe stage 0 at most
+    // SnoopTurn + (TurnClasses - 1) * (SnoopTurn + 1) cycles later than without the stream, in a
+    // set that no snoop of the stream uses, and its grant follows by the same fixed stages.
     localparam int unsigned SnoopTurn = 3;
-    localparam int unsigned StreamHitBound = HitTarget + SnoopTurn;
+    localparam int unsigned TurnClasses = 5;
+    localparam int unsigned StreamHitBound = HitTarget + SnoopTurn +
+                                             (TurnClasses - 1) * (SnoopTurn + 1);
 
     // Every job made while the stream runs must finish within this many cycles, and the stream
     // runs at least this long after the last one is made

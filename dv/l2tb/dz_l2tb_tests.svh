@@ -423,7 +423,7 @@
     // With +snoop_stream or +snoop_stream_rand the interconnect's snoop stream runs during the
     // random traffic, over the pool, over as many lines of the same sets that no cache touches,
     // and over 32 more such lines in consecutive sets
-    task stream_start();
+    task random_stream_start();
       if (!u_ic.stream_set) return;
       foreach (pool[k]) begin
         u_ic.add_stream_addr(pool[k][Cfg.pa_bits-1:0], 1'b1);
@@ -437,7 +437,7 @@
 
     task t_random();
       if (pf_on) pf_enable(1'b1);
-      stream_start();
+      random_stream_start();
       if (reset_at > 0) begin
         fork
           random_phase(ops);

@@ -156,7 +156,7 @@ Loads that lose their bank twice
 A load that loses its bank is replayed and reaches load stage 1 again three cycles later. A main-pipe reader that comes back at the same pace (the timed scrub at an interval of 3 cycles, any periodic victim read, drain, CBO or flush step, or a snoop stream with an AC handshake in two of every three cycles) would take the same bank on every pass, so a load that loses twice in a row gets precedence.
 
 - Load stage 2 reports with each result, and with the allocation of a new load, whether the pass lost the data bank or the load tag port. Each replay-queue entry keeps that report as its lost bit. A lost pass of an entry whose lost bit is already set makes it urgent. Every other result, and the main pipe's results, clear both bits. A load is therefore urgent from its second lost pass in a row, and the allocating pass of a new load counts as the first.
-- While any entry is urgent, the replay queue raises a registered load hold to main-pipe stage 0 and to the core port. Stage 0 keeps back the cache's own work that may read a bank or borrow the load tag port: replays to the main pipe, AMO read halves and LRs, store drains, maintenance (CBOs and flush steps), prefetches, posted repairs that have waited less than 8 cycles, and the timed scrub. The core port takes no new load, so the hold ends once the loads already queued have passed.
+- While any entry is urgent, the replay queue raises a registered load hold to main-pipe stage 0 and to the core port. Stage 0 keeps back the cache's own work that may read a bank or borrow the load tag port: replays to the main pipe, AMO read halves and LRs, store drains, maintenance (CBOs and flush steps), prefetches, posted repairs that have waited less than 8 cycles, and the timed scrub. Once the hold has been up for 16 cycles in a row, or has kept own work out for 16 cycles since that work last entered, the core port takes no new load until it ends, so the hold then ends once the loads already queued have passed. A shorter hold leaves the port open, because closing it at every hold cut the misses in flight (``top_b6_busy_resources`` no longer kept 32 MSHRs busy).
 - The replay queue asks for a clear slot from a flop while the hold is up and an urgent entry is ready. A clear slot is a stage-0 cycle that admits nothing that claims a bank in stage 2 (fill installs, WriteClean completions and PLRU touches may go). The cycle after it admits no repair or scrub, because stage 1 of a repair borrows the load tag port. The urgent entry is offered in the cycle after the slot, and its stage 1 meets the slot's stage 2, so only a bank queue at its fill mark can take its bank. An offer refused for a bubble is dropped, and the entry asks again.
 - Stage 0 makes the slot at once when no snoop would win the cycle, and otherwise when three snoops have entered in a row, like a snoop turn (below), so a snoop stream delays a slot by at most 3 cycles. It makes no slot in the cycle after a slot, none while a posted repair has waited 7 cycles or more (the cycle after a slot would otherwise keep the urgent repair out), and lets an atomic write go first at a due turn or when a slot has already passed it once, because the write ends the lock that snoops of its line wait for.
 - Urgent entries go ahead of every other replayed load, round robin among themselves, one per slot. The other loads keep their own turn, and an offer of theirs that the load pipe refused is kept for them meanwhile.

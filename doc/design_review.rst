@@ -790,8 +790,8 @@ An urgent L1 load was offered again three cycles after each lost pass, and snoop
    * - T7
      - Bubbles in phase with the clear slots (a device response every second cycle) refused every urgent offer, and new NC loads kept them coming. A narrower rule that closed the core port only while own work was held left that open.
      - medium, hang
-     - The core port takes no new load of any kind while the load hold is up, so bubbles come only from responses of loads taken before.
-     - the core port's assertion, ``core_rsp_b0``, ``core_rsp_b2``, ``top_hang_load_burst``
+     - The core port takes no new load once the load hold has been up for 16 cycles, or has kept own work out for 16 cycles, so bubbles come only from responses of loads taken before that. Closing the port at every hold cut the misses in flight below 32 at build 6, so short holds leave it open.
+     - the core port's assertion, ``core_rsp_b0``, ``core_rsp_b2``, ``top_hang_load_burst``, ``top_b6_busy_resources``
    * - T8
      - L2: an acquire let in by a turn could pass a snoop of its line.
      - medium, ordering
@@ -810,7 +810,7 @@ An urgent L1 load was offered again three cycles after each lost pass, and snoop
    * - T11
      - Closing the core port for every hold may lower the load rates of the Core port section.
      - low, performance
-     - None. ``top_ldst_rate``, ``top_ldst_copy_loop`` and ``top_ldst_copy_stride`` were rerun and meet their figures.
+     - The port closes only after 16 cycles of a hold (T7). ``top_ldst_rate``, ``top_ldst_copy_loop`` and ``top_ldst_copy_stride`` meet their figures.
      - ``top_ldst_rate``, ``top_ldst_copy_loop``, ``top_ldst_copy_stride``
    * - T12
      - Limits the change leaves: a whole-cache flush under a snoop in every cycle pushes CR to about 15 cycles (the idle row now excludes a running flush), the 15-cycle hold on a freshly filled way can end before a woken drain gets its turn, the timed scrub and flush steps below drains have no progress under sustained traffic, and the busy figure is argued for 8 snoop entries.

@@ -24,7 +24,7 @@ module dz_pipe_core_if #(
     output logic [2:0] lp_size_o,
     input logic rq_lp_pending_i,  // a replayed load takes stage 0
     input logic rq_space_i,  // registered: room for every load in flight
-    input logic lp_hold_i,  // registered: an urgent load holds the main pipe
+    input logic ld_stop_i,  // registered: an urgent load has held the main pipe long
     output logic bubble_o,
     // Cacheable posted stores into the store-merge buffer
     output logic smb_valid_o,
@@ -117,10 +117,10 @@ module dz_pipe_core_if #(
   logic    held_issue_pipe;
   logic    held_issue_byp;
 
-  // No new load while an urgent one holds the main pipe, so the hold ends once the loads already
-  // waiting have passed and no stream of new loads keeps the cache's own work out
+  // No new load once an urgent one has held the main pipe long, so the hold ends once the loads
+  // already waiting have passed and no stream of new loads keeps the cache's own work out
   assign ld_ready = init_done_i && !rq_lp_pending_i && rq_space_i && !bubble_q && !lr_valid_q &&
-                    byp_ld_space && !at_busy_i && !op_valid_q && !held_valid_q && !lp_hold_i;
+                    byp_ld_space && !at_busy_i && !op_valid_q && !held_valid_q && !ld_stop_i;
   // Younger stores wait for an atomic, CBO or fence, so none of them can overtake it
   assign st_ready = init_done_i && !op_valid_q && !lr_valid_q && !at_busy_i && !mt_busy_i &&
                     smb_has_free_i && byp_st_space && !held_valid_q;
@@ -332,8 +332,8 @@ module dz_pipe_core_if #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(lp_rsp_valid_i && $past(bubble_q, 3)))
   else $error("dz_pipe_core_if: load pipe answered in a bubble slot");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) lp_hold_i |-> !ld_fire)
-  else $error("dz_pipe_core_if: new load taken under the load hold");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ld_stop_i |-> !ld_fire)
+  else $error("dz_pipe_core_if: new load taken under a long load hold");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(ld_to_pipe && held_valid_q))
   else $error("dz_pipe_core_if: new load issued past a held one");

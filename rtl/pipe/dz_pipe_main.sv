@@ -191,6 +191,7 @@ module dz_pipe_main #(
     output logic clear_o,  // registered: stage 0 made a clear slot in the last cycle
     output logic atomic_turn_o,  // the atomic port takes a snoop turn
     output logic repair_urgent_o,  // an urgent repair enters
+    output logic ld_stop_o,  // registered: the core port takes no new load
     // MSHR file
     output logic [LineAddr-1:0] mshr_lk_line_o,
     input logic mshr_lk_hit_i,
@@ -452,6 +453,7 @@ module dz_pipe_main #(
       .clear_o           (clear_o),
       .atomic_turn_o     (atomic_turn_o),
       .repair_urgent_o   (repair_urgent_o),
+      .ld_stop_o         (ld_stop_o),
       .mshr_ent_op_i     (mshr_ent_op_i),
       .s1_valid_o        (s1_valid),
       .s1_op_o           (s1_op),

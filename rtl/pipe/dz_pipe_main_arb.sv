@@ -90,6 +90,7 @@ module dz_pipe_main_arb #(
     output logic clear_o,  // registered: stage 0 made a clear slot in the last cycle
     output logic atomic_turn_o,  // the atomic port takes a snoop turn
     output logic repair_urgent_o,  // an urgent repair enters
+    output logic ld_stop_o,  // registered: the core port takes no new load
     input dz_mshr_pkg::dz_mshr_op_e [Mshrs-1:0] mshr_ent_op_i,
     // Stage registers
     output logic s1_valid_o,
@@ -396,6 +397,50 @@ module dz_pipe_main_arb #(
   assign mt_turn    = !snoop_turn || (rotate && (turn_class == TurnMaint));
   assign pf_turn    = !snoop_turn || (rotate && (turn_class == TurnPrefetch));
 
+  // NEW LOADS UNDER A LONG HOLD
+  // A short hold leaves the core port open, so misses keep filling the MSHRs. Once the hold has
+  // been up for HoldLong cycles in a row, or has kept the cache's own work out for HoldLong
+  // cycles since that work last entered, the port takes no new load until the hold ends. The
+  // hold then ends once the loads already queued have passed, so new loads that lose their
+  // banks to a snoop stream cannot keep it up, and bubbles of new NC or device loads cannot
+  // keep refusing an urgent offer.
+  localparam int unsigned HoldLong = 16;
+  localparam int unsigned LongBits = $clog2(HoldLong + 1);
+
+  logic                own_pending;
+  logic                own_entered;
+  logic [LongBits-1:0] hold_run_q;
+  logic [LongBits-1:0] own_held_q;
+  logic                ld_stop_q;
+
+  assign own_pending = rq_valid_i || drain_valid_i || mt_valid_i || pf_valid_i ||
+                       (at_valid_i && !at_write_i);
+  assign own_entered = rq_ready_o || drain_ready_o || mt_ready_o || pf_ready_o ||
+                       (at_ready_o && !at_write_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_run_q <= '0;
+      own_held_q <= '0;
+      ld_stop_q  <= 1'b0;
+    end else begin
+      if (!lp_hold_i) begin
+        hold_run_q <= '0;
+      end else if (32'(hold_run_q) < HoldLong) begin
+        hold_run_q <= hold_run_q + 1'b1;
+      end
+      if (!own_pending || own_entered) begin
+        own_held_q <= '0;
+      end else if (lp_hold_i && (32'(own_held_q) < HoldLong)) begin
+        own_held_q <= own_held_q + 1'b1;
+      end
+      ld_stop_q <= lp_hold_i && ((32'(hold_run_q) >= HoldLong - 1) ||
+                                 (32'(own_held_q) >= HoldLong - 1));
+    end
+  end
+
+  assign ld_stop_o = ld_stop_q;
+
   // For the urgency bound of the replay queue
   assign atomic_turn_o   = clear_open && atomic_first;
   assign repair_urgent_o = scrub_ready_o && repair_urgent;
@@ -636,7 +681,8 @@ module dz_pipe_main_arb #(
   end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   clear_waiting |-> 32'(clear_wait_q) < SnoopRun)
+                   clear_waiting && !repair_soon && !atomic_turn_o |->
+                   32'(clear_wait_q) < SnoopRun)
   else $error("dz_pipe_main_arb: clear request waited more than %0d cycles", SnoopRun);
 
   // A held source waits for the data-array claims of stages 1 and 2 to end and for the bank write

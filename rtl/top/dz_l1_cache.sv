@@ -214,6 +214,7 @@ module dz_l1_cache #(
   logic            [ RqCount-1:0] rq_free_count;
   logic                           rq_space_q;
   logic                           rq_lp_hold;
+  logic                           mp_ld_stop;
   logic                           zero_slot_valid;
   logic            [LineAddr-1:0] zero_slot_line;
   logic                           zero_mt_valid;
@@ -250,7 +251,7 @@ module dz_l1_cache #(
       .lp_size_o         (lp_new_size),
       .rq_lp_pending_i   (rq_lp_valid),
       .rq_space_i        (rq_space_q),
-      .lp_hold_i         (rq_lp_hold),
+      .ld_stop_i         (mp_ld_stop),
       .bubble_o          (bubble),
       .smb_valid_o       (smb_st_valid),
       .smb_addr_o        (smb_st_addr),
@@ -1486,6 +1487,7 @@ module dz_l1_cache #(
       .clear_o            (mp_clear),
       .atomic_turn_o      (mp_atomic_turn),
       .repair_urgent_o    (mp_repair_urgent),
+      .ld_stop_o          (mp_ld_stop),
       .mshr_lk_line_o     (mshr_mp_lk_line),
       .mshr_lk_hit_i      (mshr_mp_lk_hit),
       .mshr_lk_idx_i      (mshr_mp_lk_idx),

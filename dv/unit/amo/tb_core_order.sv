@@ -87,7 +87,7 @@ module tb_core_order #(
       .lp_size_o         (),
       .rq_lp_pending_i   (1'b0),
       .rq_space_i        (1'b1),
-      .lp_hold_i         (1'b0),
+      .ld_stop_i         (1'b0),
       .bubble_o          (),
       .smb_valid_o       (smb_valid),
       .smb_addr_o        (),

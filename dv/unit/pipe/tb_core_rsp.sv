@@ -89,7 +89,7 @@ module tb_core_rsp #(
       .lp_size_o         (),
       .rq_lp_pending_i   (rq_pending),
       .rq_space_i        (1'b1),
-      .lp_hold_i         (1'b0),
+      .ld_stop_i         (1'b0),
       .bubble_o          (bubble),
       .smb_valid_o       (),
       .smb_addr_o        (),

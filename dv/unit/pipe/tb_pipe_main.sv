@@ -278,6 +278,7 @@ module tb_pipe_main;
       .clear_o            (),
       .atomic_turn_o      (),
       .repair_urgent_o    (),
+      .ld_stop_o          (),
       .mshr_lk_line_o     (mshr_lk_line),
       .mshr_lk_hit_i      (mshr_lk_hit),
       .mshr_lk_idx_i      (mshr_lk_idx),

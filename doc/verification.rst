@@ -619,6 +619,8 @@ On the RTL of 829cda6 the 50 L1 lines of two seeds each (``--seeds 1:2``) gave 3
 
 A load is left unanswered in 7 of the 8 runs that send only snoops with data to lines no cache holds at 2/3 or 1/1 at builds 0 and 6, for example ``long_mix`` seed 2 at build 0 with the 2/3 stream: cache 0 takes a 4-byte load of 0x100010 in cycle 14,983, three cycles after a load of 0x100000 was answered, while its AC handshakes fall in two of every three cycles with a CR for each. The load is still unanswered in cycle 16,992. One ``5of6`` run at build 6, with a quarter of the snoops on the pool, leaves a load unanswered too. The ``3of4`` and ``rand`` runs leave none, and neither do short ``random`` runs of the default shares with the 2/3 and 5/6 patterns, because MakeInvalid, snoops of the pool's few sets and the snoops of the caches' own reads break the period. The late CRs come in two forms. Snoops queued behind one held by an LR window (30 and 31 cycles) get their CR 33 to 35 cycles after their AC, since CRs leave in AC order after the held snoop's CD. In ``long_atomics`` seed 2 at build 6 with the 3/4 stream, a ReadUnique of 0x112000 taken in cycle 129 waits for an AMO of 0x112058 of the same cache, answered in cycle 153, and gets its CR in cycle 161, 32 cycles after its AC against the 24 of the AMO row, and the CleanInvalid taken behind it in cycle 130 gets its CR in cycle 165, 35 cycles after.
 
+With snoop turns and clear slots, the same 114 stream runs of seeds 1 and 2 (``--lists tests,sweep --seeds 1:2 -k snoop_stream``, every L1 and L2 line and the directed stream tests) left no request unanswered and fired no assertion. Eleven L1 runs at builds 0 and 6 failed on CRs 33 to 36 cycles after AC, nearly all queued behind a snoop that an LR window or an atomic had held for 30 to 32 cycles, and their lines are marked ``known`` (known issues, CR behind a held snoop). Every L2 stream line passed.
+
 The four L2 lines at build 1 passed with seeds 1 and 2. The L2 takes AC in about one cycle of two whatever the pattern, so even the 1/1 stream leaves room for acquires, and the worst CR of these runs was 70 cycles, with the agents answering most probes later than the 3 cycles the L2 figures assume.
 
 Longer runs outside CI

@@ -11,6 +11,7 @@ module dz_pipe_l2_main_equiv (
     rp_set_i,
     rp_way_i,
     rp_urgent_i,
+    rp_demand_i,
     rp_source_i,
     repair_valid_o,
     repair_set_o,
@@ -290,6 +291,7 @@ module dz_pipe_l2_main_equiv (
   input logic [SetBits-1:0] rp_set_i;
   input logic [WayBits-1:0] rp_way_i;
   input logic rp_urgent_i;
+  input logic rp_demand_i;
   input logic [2:0] rp_source_i;
   output logic [1:0] repair_valid_o;
   output logic [1:0][SetBits-1:0] repair_set_o;
@@ -549,6 +551,7 @@ module dz_pipe_l2_main_equiv (
       .rp_set_i              (rp_set_i),
       .rp_way_i              (rp_way_i),
       .rp_urgent_i           (rp_urgent_i),
+      .rp_demand_i           (rp_demand_i),
       .rp_source_i           (rp_source_i),
       .repair_valid_o        (repair_valid_o),
       .repair_set_o          (repair_set_o),

@@ -14,7 +14,7 @@ done
 # The L2 main pipe and what it instantiates
 sources=(
   rtl/pkg/dz_pkg.sv rtl/pipe/dz_pipe_pkg.sv rtl/mshr/dz_mshr_pkg.sv rtl/evict/dz_evict_pkg.sv
-  rtl/inner/dz_inner_pkg.sv rtl/pipe/dz_pipe_l2_pkg.sv rtl/prim/dz_find_first.sv
+  rtl/inner/dz_inner_pkg.sv rtl/pipe/dz_pipe_l2_pkg.sv rtl/prim/dz_find_first.sv rtl/prim/dz_rr_arb.sv
   rtl/prim/dz_onehot_to_bin.sv rtl/prim/dz_secded_enc.sv rtl/prim/dz_secded_dec.sv
   rtl/tag/dz_tag_plru_tree.sv rtl/inner/dz_inner_dir.sv rtl/pipe/dz_pipe_snoop_resp.sv
   rtl/pipe/dz_pipe_l2_snoop.sv rtl/pipe/dz_pipe_l2_main_arb.sv rtl/pipe/dz_pipe_l2_main_repair.sv

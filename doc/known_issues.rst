@@ -24,11 +24,11 @@ The L2 holds a DVM Complete until the CR handshake of its Sync and keeps at most
    * - ``top_rule_repair_full``, ``top_b2_rule_repair_full``
      - the directed test of a load whose repair finds the repair queue full. Every way of 8 sets (4 at build 2) holds a clean line with an uncorrectable word, core 0 loads them back to back and stores into uncorrectable words of other clean lines. In the last runs (seeds 79 and 279) the queue held four repairs for 0 to 3 cycles per round and no repair was posted in those cycles, so the reserved place was never used, and the test fails on its check that the case was reached. Every load was answered without an error (worst 115 cycles at build 0 and 83 at build 2). We think the case is hard to reach from the ports because a repair in main-pipe stages 1 and 2 takes the load pipe's tag port and every data bank, so the loads that would post are replayed instead, and the main pipe takes a queued repair ahead of every store drain. This was not confirmed. The reserved place is checked by the unit test ``data_scrub_*``
    * - ``l2tb_snoop_busy_b1``
-     - the 32-cycle busy target is a miss after three attempts at it: the snoop path redesign (37 cycles, the best figure of a main line, on 0de5765) and two changes of the busy arbitration (28 and 33 cycles) whose reviews found lost stores and deadlocks, so they never reached the main line (design review, L2 snoops under load and its second review). The one-probe-job rule, which closes a stale grant and a deadlock, costs more. Under saturating inner-port traffic the worst CR over seeds 13 to 17 now comes 50 cycles after AC (seed 14). Seeds 13 to 17 give 34, 50, 39, 40 and 40 cycles, so no seed meets the target. The idle phase of the same runs gives 13, 11, 10, 12 and 10 cycles against 8, while ``l2tb_snoop_idle_b1`` and ``l2tb_r10_snoop_probe_b1`` still measure 8. Measured from the ``tests.list`` lines of these seeds in ``make test`` on the RTL of fb7b80b, where the eviction buffer offers a write to AW only in its go cycles and after earlier writes have sent their W beats. On the RTL of 1dacb73 the same lines gave 48, 50, 39, 31 and 38 (busy) and 12, 11, 10, 10 and 11 (idle). Before the one-job rule the same seeds gave 33, 33, 37, 29 and 30 (busy) and 11 at seed 13 (idle). The rule costs latency where it refuses an early job: such a snoop probes from its own stage 3, and a snoop behind an open job or an older snoop of its line waits for it and is retried through the snoop queue with its retry delay. The worst snoops of these runs have not been traced. A first build of the rule that also held acquires behind every unanswered snoop of their line gave 33, 38, 96, 34 and 35, and hung ``l2tb_evict_hold_b1``, so acquires now wait only behind a snoop that parked on a job. The L2 keeps one CD line buffer per AC slot, because with three, as in the L1, the figure was 82 cycles. Builds 3 and 5 have no target, and on 1dacb73 seeds 13 to 17 gave 45, 35, 39, 75 and 82 cycles at build 3 and 52, 61, 55, 54 and 58 at build 5 (busy), from the ``tests.list`` lines of these seeds
+     - the 32-cycle busy target is a miss after three attempts at it: the snoop path redesign (37 cycles, the best figure of a main line, on 0de5765) and two changes of the busy arbitration (28 and 33 cycles) whose reviews found lost stores and deadlocks, so they never reached the main line (design review, L2 snoops under load and its second review). The one-probe-job rule, which closes a stale grant and a deadlock, costs more. Under saturating inner-port traffic the worst CR over seeds 13 to 17 now comes 62 cycles after AC (seed 17, not traced). Seeds 13 to 17 give 36, 38, 36, 35 and 62 cycles with snoop turns in the L2 main pipe, so no seed meets the target. The idle phase of the same runs gives 11 cycles at each seed against 8, while ``l2tb_snoop_idle_b1`` and ``l2tb_r10_snoop_probe_b1`` still measure 8. Measured from the ``tests.list`` lines of these seeds in ``make test`` on the RTL of f50027f. Before snoop turns they gave 34, 50, 39, 40 and 40 (busy) and 13, 11, 10, 12 and 10 (idle) on the RTL of fb7b80b, where the eviction buffer offers a write to AW only in its go cycles and after earlier writes have sent their W beats. On the RTL of 1dacb73 the same lines gave 48, 50, 39, 31 and 38 (busy) and 12, 11, 10, 10 and 11 (idle). Before the one-job rule the same seeds gave 33, 33, 37, 29 and 30 (busy) and 11 at seed 13 (idle). The rule costs latency where it refuses an early job: such a snoop probes from its own stage 3, and a snoop behind an open job or an older snoop of its line waits for it and is retried through the snoop queue with its retry delay. The worst snoops of these runs have not been traced. A first build of the rule that also held acquires behind every unanswered snoop of their line gave 33, 38, 96, 34 and 35, and hung ``l2tb_evict_hold_b1``, so acquires now wait only behind a snoop that parked on a job. The L2 keeps one CD line buffer per AC slot, because with three, as in the L1, the figure was 82 cycles. Builds 3 and 5 have no target, and on 1dacb73 seeds 13 to 17 gave 45, 35, 39, 75 and 82 cycles at build 3 and 52, 61, 55, 54 and 58 at build 5 (busy), from the ``tests.list`` lines of these seeds
    * - ``l2tb_stress_ecc_reset_b1_s1204``
      - a seed of the sweep list (1,000 operations per L1 with bus errors, array flips and a reset at cycle 6,058, 226 s of CPU time). At about cycle 148,555 the eviction buffer's assertion that no poisoned line is given to a write fires in L2 0. The CBO read of a dirty line with an uncorrectable word, listed under Not built, would do this, but the run was not traced. Its first failure, at cycle 23,553, was a ReadUnique snoop of line 0x1e0000 answered as not held by L2 1 while the monitor held the line SharedDirty or poisoned. The line was clean there, so that was the monitor's rule for Error answers, and with the rule fixed the run passes that cycle
    * - ``l2tb_snoop_busy_b1_s14`` to ``_s17``
-     - further seeds of the busy snoop measurement at build 1. Each misses 32 cycles (50, 39, 40 and 40) and 8 cycles idle (11, 10, 12 and 10), as ``l2tb_snoop_busy_b1`` does
+     - further seeds of the busy snoop measurement at build 1. Each misses 32 cycles (38, 36, 35 and 62) and 8 cycles idle (11 each), as ``l2tb_snoop_busy_b1`` does
    * - ``l2tb_stress_ecc_b3_s7001``, ``l2tb_stress_ecc_b5_s7001``
      - seeds of the L2 sweep with double-bit flips. They failed on a CleanUnique that made its requester Unique while another L2 kept the line poisoned (build 3 at cycle 11,307, line 0xa00000; build 5 at 17,204, line 0x138000). The snoop table now takes a poisoned line away on CleanInvalid (see above). They were not run on the present RTL. The build-1 seed of this row (``l2tb_stress_all_b1_s7001``) passes on the RTL of 1dacb73 and is no longer marked ``known``. These seeds run from ``dv/l2tb/sweep.list`` (``make sweep-l2``), outside CI, because each takes minutes of CPU time
    * - ``l2tb_stress_all_b3_s7001``, ``l2tb_stress_all_b5_s7001``
@@ -102,7 +102,7 @@ Not built or not measured
 - Synthesis (missed after two attempts, listed with its best figure): the L2 default build fails 2.5 ns before placement. On 9a83027 it failed by -2,810.9 ps at WC, mostly on the unbuffered reset-sweep net to the tag macros, which the tag and PLRU arrays now register beside their RAMs. On 28d8e6d (``make synth SYNTH_TOP=dz_l2_build SYNTH_BUILD=1``, Timing and layout, With the reset sweep and the snoop answer registered) it fails by -2,407.5 ps as synthesized and -485.2 ps after the resizer pass, with 2,155 failing endpoints, hold +30.8 ps. The worst path runs from the tag RAM through the tag check, the 8-way compare, the PLRU tree and the stage-2 decision into the stage-3 registers of the L2 main pipe in one cycle. The stage-3 valid bit reaches the write data and address of all 144 tag and PLRU macros unregistered (-391.8 ps), and an MSHR phase bit still reaches the probe table's answer data through the install arbiter and the main-pipe arbitration (-46.6 ps). The fix is the one the L1 main pipe took: take the data and victim decisions that need the compare off the RAM read's cycle, and register the tag write enable per macro. It is not built.
 - Gate-level test: ``make netlist`` runs ``top_ld_miss_hit`` on the synthesized L1 default netlist in Verilator, and on 0de5765 that build was stopped twice by a lack of memory on the shared machine (2.7 GB reached while reading the netlist), so the check has not run and counts as failed. The reset check from X in Icarus Verilog passed on the same netlist (Verification, Gate-level checks).
 - Layout: no block has been laid out whole. The L1 default is about 246,000 cells, past the 40,000 at which units are laid out one by one. With the reset timed as a synchronous input of each unit, the tag array, the MSHR file, the ACE master, the eviction buffer, the snoop unit and the store-merge buffer are routed clean at both corners (Timing and layout, Layout). The store-merge buffer's lookup path from ``lk_line_i`` to ``lk_data_o`` runs combinationally from input to output port and meets timing by +24.0 ps at WC only with the flow's 50 ps repair margin, so in the whole L1 it adds to the load pipe's logic on both sides. The replay queue, main pipe and L2 main pipe were not placed, and the main pipe needed 12% utilization for its 5,484 pins in an earlier attempt. ``dz_ace_bypass``, ``dz_pipe_core_if``, ``dz_amo_unit``, ``dz_maint_engine`` and ``dz_apb_regs`` have no layout wrapper yet, and the data array (about 62,000 cells) must be split first.
-- CI time: the last ``.ci/run`` in a fresh clone with an empty HOME took 18 min 30 s on the 8-core machine with nothing else running (9993533, 107 CPU-minutes of user time), and 57 min 1 s limited to two cores (``taskset -c 0,1``, 496099c, which differs from 9993533 in documents only, 110 CPU-minutes, a seed sweep on the other six cores in its first 6 minutes). The build budgets count user and system time, so a machine that is short of memory can fail them.
+- CI time: the last ``.ci/run`` in a fresh clone with an empty HOME took 33 min 50 s on the 8-core machine with nothing else running (f50027f, 195 CPU-minutes of user time), past the 30 minutes we keep. The run of 9993533 on an earlier machine took 18 min 30 s and 107 CPU-minutes. We have not found how much of the rise is this machine and how much the 20 added tests and the larger interconnect model, because the older tree was not run here. A two-core run was not made, and at this CPU time it would take about 100 minutes. The build budgets count user and system time, so a machine that is short of memory can fail them.
 - Line and branch coverage is read by ``make ci`` from the builds of ``make test`` for both variants and fails the run below 90% of lines or branches (``COVERAGE_KNOWN`` in the Makefile is empty). Verilator counts no points on continuous assignments, so the figures cover procedural code only, and toggle coverage was not measured.
 - The RACK bound of the specification (RACK and WACK) is asserted in the ACE master of every L1 simulation, from the ports' handshakes, and the testbench's ACE checker holds every read of an L1 to it in every top-level test. It stands in at the ports for the MSHR retirement bound of the pipeline model (4 cycles), which is far tighter and is asserted only in the MSHR file, so a retirement a few cycles late is not caught at the ports. Fill writes and MakeUnique installs now wait at most 18 and 28 cycles for room in the bank write queues, and a posted repair that has waited 8 cycles goes ahead of one install. The bound of 6 *D* + 13 cycles was worked out before these waits existed and has not been worked out again with them, so it is checked by the assertion and the checker in every run but not shown by argument.
 - The snoop-unit proofs run with fewer CD line buffers than AC slots (``MaxLines`` below the slot count), a case no shipped build has since every slot got its own buffer. ``make formal`` checks it only to a depth of 13 cycles, at three slots with two buffers, and the proofs tie the parked-answer, lock and window inputs of the L1 off, so the parked answers are checked by the top-level tests alone (formal proofs, Snoop unit).

@@ -47,7 +47,8 @@ Duzce-CC is a write-back, non-blocking private cache with an AMBA ACE master por
 What works today, in the L1 variant, as exercised by the tests in `dv/`:
 
 - Loads and stores on the two-channel core port, with tagged out-of-order responses and a 3-cycle load hit.
-- Non-blocking misses through up to 32 MSHRs, with secondary misses merged and a replay queue that issues round robin, so a ready request waits for at most `replay_entries` - 1 others of its kind. A load that loses its data bank twice in a row goes ahead of the other loads and holds the cache's own data-array work back until it passes.
+- Non-blocking misses through up to 32 MSHRs, with secondary misses merged and a replay queue that issues round robin, so a ready request waits for at most `replay_entries` - 1 others of its kind. A load that loses its data bank twice in a row goes ahead of the other loads, holds the cache's own data-array work back and is offered in a clear slot that no snoop or other work can take.
+- Snoop turns in both main pipes: after three snoops in a row, a cycle goes to the cache's own waiting work in rotation, so a snoop in every cycle keeps no drain, miss, fence or L2 acquire out.
 - Write-back through the eviction buffer with WriteBack and Evict, and snoops answered from the arrays and from eviction entries.
 - Store-merge buffer with forwarding, LR/SC with the snoop-hold window, AMOs, CBOs (CBO_ZERO of a Shared line by MakeUnique) and fences, with NC and device requests kept in order in the core-port front end.
 - NC and device accesses with per-ID ordering, exclusives and wide-access splitting.
@@ -70,7 +71,7 @@ Every figure below was printed by the make target in its row, at the default bui
 | CR latency after AC, core idle / saturated (L1) | 8 / 32 cycles | 7 / 16 cycles, 27 for ReadShared snoops one cycle after their line's WriteBack AW and ReadOnce snoops at SCs (B 20 cycles after the last W beat), 25 for snoops aimed at WriteBacks, SCs and AMOs under full-rate traffic | `make test` (`top_snoop_idle`, `top_snoop_busy`, `top_snoop_busy_write`, `top_rule_busy_cr`) |
 | L2 hit latency | 9 cycles | 9 cycles | `make test` (`l2tb_hit_b1`) |
 | CR latency after AC, inner side idle (L2), L1 answering probes in 3 cycles | 8 cycles | 8 cycles (met) | `make test` (`l2tb_r10_snoop_probe_b1`, `l2tb_snoop_idle_b1`) |
-| CR latency after AC, saturating inner-port traffic (L2) | 32 cycles | 50 cycles (missed), worst of seeds 13 to 17, on fb7b80b | `scripts/run_tests.py -k '^l2tb_snoop_busy_b1$' --seeds 13:17` |
+| CR latency after AC, saturating inner-port traffic (L2) | 32 cycles | 62 cycles (missed), worst of seeds 13 to 17, on f50027f | `scripts/run_tests.py -k '^l2tb_snoop_busy_b1$' --seeds 13:17` |
 | injected single-bit errors corrected with no data difference (L1) | every one | met: 98 injected (76 data, 22 tag), 57 read while in error, no data difference | `make test` (`feat_ecc_rand_single`) |
 | injected double-bit errors reported, none returned as good data (L1) | every one | none returned as good: 27 injected (20 data, 7 tag in one copy), 14 read while in error, logged as UE_DATA 3, UE_TAG 4 and POISON 28 with 17 more counted in OVERFLOW while the log was full, the interrupt raised in all 4 caches, 2 lines left poisoned. 5 of the 10 data flips read in error have a logged address in their set; the others fell while the log held an earlier error | `make test` (`feat_ecc_rand_double`) |
 | strided load stream, 48 dependent loads 128 bytes apart, 60-cycle reads | no target | 4,128 cycles with prefetching off, 2,752 on | `make test` (`feat_pf_stream`) |
@@ -82,10 +83,10 @@ Every figure below was printed by the make target in its row, at the default bui
 | L1 default netlist started from X in Icarus Verilog, handshake outputs known in and after reset | every one | met: 34,238 output bits over 2,014 cycles, none X or Z (netlist of 0de5765) | `make netlist` |
 | L1 default netlist passes one top-level test (`top_ld_miss_hit`) in Verilator | passes | not run, so failed: the build ran out of memory on the shared machine | `make netlist` |
 | worst setup slack at 2.5 ns, L2 default, slow corner, after synthesis (no wires) | 0 ps or better | -2,407.5 ps as synthesized and -485.2 ps after the resizer pass (438,866 cells) on RTL of commit 28d8e6d, from the tag RAM through the 8-way compare and PLRU tree of the main pipe's stage 2 (missed after two attempts; -2,810.9 ps on 9a83027) | `make synth` |
-| `.ci/run` wall clock on 8 cores / on 2 cores | about 30 min / within 100 min | 18 min 30 s on 8 cores (tree 9993533, 107 CPU-minutes of user time, 426 passed, 0 failed, 8 listed known failures, 29 of 29 CI mutants killed, formal passed), in a fresh clone with an empty HOME with nothing else running; 57 min 1 s on 2 cores (`taskset -c 0,1`, tree 496099c, the same RTL and tests, 110 CPU-minutes, 426 passed, 0 failed, a seed sweep on the other six cores in its first 6 minutes) | `make ci` |
-| line / branch coverage of each variant's file list, every shipped build, all tests of `make test` | 90% / 90% | L1 93.2% / 98.0%, L2 92.4% / 98.1% on RTL of commit 9993533 (procedural code only, Verilator puts no points on continuous assignments) | `make ci`, `make coverage` |
-| mutant rows killed, or proved equivalent with at most two waived | all 30 | 29 killed by their tests, row 11 proved equivalent and waived, on commit 9993533 | `make mutants`, `make formal` (`equiv.row11`) |
-| SymbiYosys tasks decided | every task | 22 of 22 passed on commit 9993533, one of them bounded (`snoop.bmc_s3l2`, depth 13 cycles) | `make formal` |
+| `.ci/run` wall clock on 8 cores / on 2 cores | about 30 min / within 100 min | 33 min 50 s on 8 cores (missed; tree f50027f, 195 CPU-minutes of user time, 446 passed, 0 failed, 8 listed known failures, 29 of 29 CI mutants killed, formal passed), in a fresh clone with an empty HOME with nothing else running; not run on 2 cores, where 195 CPU-minutes suggest about 100 minutes | `.ci/run` |
+| line / branch coverage of each variant's file list, every shipped build, all tests of `make test` | 90% / 90% | L1 93.2% / 97.9%, L2 92.5% / 98.1% on RTL of commit f50027f (procedural code only, Verilator puts no points on continuous assignments) | `make ci`, `make coverage` |
+| mutant rows killed, or proved equivalent with at most two waived | all 30 | 29 killed by their tests, row 11 proved equivalent and waived, on commit f50027f | `make mutants`, `make formal` (`equiv.row11`) |
+| SymbiYosys tasks decided | every task | 22 of 22 passed on commit f50027f, one of them bounded (`snoop.bmc_s3l2`, depth 13 cycles) | `make formal` |
 
 The missed figures are in `doc/known_issues.rst`. With `rst_ni` of each unit timed as a synchronous input and recovery and removal checked after route, six units meet 2.5 ns at both corners after detailed route, with no router DRC violation and no unrouted net (`make pnr`, `doc/timing.rst`): the L1 tag array (setup +414.8 ps at WC, hold +30.6 ps, recovery +1,808.8 ps, removal +67.3 ps, flow of 44a2a71), the MSHR file (+187.6 / +22.6 / +1,609.1 / +63.8 ps, flow of a0fe45a), the ACE master at the L1 default (+206.3 / +21.5 / +1,642.8 / +62.3 ps, flow of a0fe45a), the eviction buffer (+343.6 / +33.7 / +1,617.7 / +72.6 ps, flow of 4d14a9a), the snoop unit (+690.0 / +32.9 / +1,540.4 / +69.5 ps, flow of 4d14a9a) and the store-merge buffer (+24.0 / +29.3 / +1,047.7 / +70.6 ps, flow of a20feb9, with the flow's 50 ps repair margin). Global placement (`make pnr PNR_STAGE=gp`, wires estimated from the placement, before timing repair) has been run unit by unit at the L1 default for the snoop unit (+797.2 ps), tag array (+503.2 ps), eviction buffer (+374.8 ps), bank write queue (+367.1 ps), MSHR file (+314.2 ps), load pipe (+314.1 ps) and ACE master (+217.2 ps), the last under the 250 ps margin we keep at that stage. The bank write queue and the load pipe were placed on 6590696, the present RTL of both, and the others on older RTL (`doc/timing.rst`). The main pipe, replay queue and L2 main pipe have not been placed (`doc/timing.rst`).
 

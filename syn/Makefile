@@ -22,6 +22,23 @@ PNR_UNITS ?= dz_mshr_file dz_evict_buffer dz_pipe_replay dz_pipe_main dz_pipe_lo
 PNR_BUILD ?= 0
 PNR_STAGE ?= finish
 
+# Every unit instance of the two default builds, each as the top of its own run. A name is
+# the module itself where its defaults are the instance's parameters, and otherwise its
+# wrapper in syn/wrap. Two instances with the same parameters share one run (the L1 tag
+# copies, the L2 release buffers), and the L2 inner ports differ only in their index.
+# For example, make pnr PNR_UNITS='$(UNITS_L2)'.
+UNITS_L1 = dz_apb_regs_build dz_pipe_core_if_build dz_tag_array dz_tag_plru dz_data_array \
+           dz_mshr_file dz_evict_buffer dz_ace_bypass_build dz_ace_master_build dz_snoop_build \
+           dz_pipe_replay dz_smb_buffer dz_pipe_load dz_amo_unit_build dz_maint_engine_build \
+           dz_data_scrub_build dz_pf_stride dz_pipe_main
+UNITS_L2 = dz_apb_regs_l2_build dz_tag_array_l2_build dz_tag_plru_l2_build \
+           dz_data_array_l2_build dz_inner_uncached_l2_build dz_inner_cbo_l2_build \
+           dz_mshr_file_l2_build dz_evict_buffer_l2_build dz_ace_bypass_l2_build \
+           dz_ace_master_l2_build dz_snoop_l2_build dz_inner_port0_l2_build \
+           dz_inner_port1_l2_build dz_inner_release_l2_build dz_inner_probe_l2_build \
+           dz_pipe_l2_replay_build dz_data_scrub_l2_build dz_pipe_l2_flush dz_pf_stride_l2_build \
+           dz_pipe_l2_main_build
+
 FLOW = $(MAKE) --no-print-directory -C $(FLOW_HOME) \
   DESIGN_CONFIG=$(ROOT)/syn/config.mk WORK_HOME=$(OUT) DZ_ROOT=$(ROOT) \
   DZ_TOP=$(1) DZ_BUILD=$(2)
@@ -31,7 +48,7 @@ REPORTS  = $(OUT)/reports/asap7/$(call NICKNAME,$(1),$(2))/base
 
 need = command -v $(1) >/dev/null || { echo "error: $(1) is not on PATH" >&2; exit 1; }
 
-.PHONY: synth timing pnr pnr-report clean check-flow
+.PHONY: synth timing pnr pnr-report wrap lint-wrap clean check-flow
 
 check-flow:
 	@[ -n "$${FLOW_HOME:-}" ] && [ -f "$${FLOW_HOME}/Makefile" ] || \
@@ -71,6 +88,26 @@ pnr: check-flow
 # Figures of units already routed, without running the flow
 pnr-report:
 	python3 $(ROOT)/syn/pnr_report.py $(OUT) $(PNR_UNITS)
+
+# WRAPPERS
+# Writes every generated wrapper again, after a unit's ports or its instance change
+wrap:
+	python3 $(ROOT)/syn/wrap/make_wrap.py --all
+
+# Each wrapper elaborates in its variant's file list, under the lint flags of the tops
+WRAP_INCLUDES = -I$(ROOT)/rtl/include -I$(ROOT)/rtl/prim
+WRAP_WAIVERS  = $(ROOT)/rtl/lint/verilator.vlt $(ROOT)/syn/wrap/verilator.vlt
+
+lint-wrap:
+	@$(call need,verilator); $(call need,slang)
+	@set -e; cd $(ROOT); for file in syn/wrap/*.sv; do \
+	  top=$$(basename $$file .sv); \
+	  case $$top in *_l2_*) list=rtl/dz_l2_cache.f ;; *) list=rtl/dz_l1_cache.f ;; esac; \
+	  echo "lint $$top"; \
+	  verilator --lint-only --quiet -Wall $(WRAP_INCLUDES) $(WRAP_WAIVERS) -f $$list $$file \
+	    --top-module $$top; \
+	  slang -q -Werror $(WRAP_INCLUDES) -f $$list $$file --top $$top; \
+	done
 
 clean:
 	rm -rf $(OUT)

@@ -52,6 +52,9 @@ export SETUP_SLACK_MARGIN ?= 50
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY    ?= 0.55
 export MACRO_PLACE_HALO  = 2 2
+# A buffer that timing repair puts among the 128 tag macros of the L2 can lie farther from a
+# free site than detailed placement searches by default
+export DETAIL_PLACEMENT_ARGS = -max_displacement {200 40}
 # Pins go on two layer pairs at one-track spacing, because the pipes and buffers pass
 # line-wide data through their ports and would not fit the edge of a 40% die otherwise
 export IO_PLACER_H     = M4 M6

@@ -304,6 +304,7 @@ module dz_ace_master #(
       .rst_ni     (rst_ni),
       .req_i      (ar_req & {ArSources{ar_load}}),
       .hold_i     (1'b0),
+      .advance_i  (1'b1),
       .gnt_o      (ar_gnt),
       .gnt_index_o(),
       .gnt_valid_o(ar_gnt_valid)
@@ -408,6 +409,7 @@ module dz_ace_master #(
       .rst_ni     (rst_ni),
       .req_i      (aw_req & {AwSources{aw_load}}),
       .hold_i     (1'b0),
+      .advance_i  (1'b1),
       .gnt_o      (aw_gnt),
       .gnt_index_o(),
       .gnt_valid_o(aw_gnt_valid)

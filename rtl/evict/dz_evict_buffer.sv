@@ -230,6 +230,7 @@ module dz_evict_buffer #(
       .rst_ni     (rst_ni),
       .req_i      (aw_candidate & {Entries{aw_slot_free}}),
       .hold_i     (1'b0),
+      .advance_i  (1'b1),
       .gnt_o      (),
       .gnt_index_o(aw_grant_idx),
       .gnt_valid_o(aw_grant_valid)

@@ -76,6 +76,7 @@ module dz_inner_uncached #(
       .rst_ni     (rst_ni),
       .req_i      (eligible),
       .hold_i     (1'b0),
+      .advance_i  (1'b1),
       .gnt_o      (pick),
       .gnt_index_o(pick_idx),
       .gnt_valid_o(pick_valid)

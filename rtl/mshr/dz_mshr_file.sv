@@ -354,6 +354,7 @@ module dz_mshr_file #(
       .rst_ni     (rst_ni),
       .req_i      (ar_request),
       .hold_i     (ar_hold_q),
+      .advance_i  (1'b1),
       .gnt_o      (ar_grant),
       .gnt_index_o(ar_idx_o),
       .gnt_valid_o(ar_valid_o)
@@ -415,6 +416,7 @@ module dz_mshr_file #(
       .rst_ni     (rst_ni),
       .req_i      (inst_request),
       .hold_i     (inst_hold_q),
+      .advance_i  (1'b1),
       .gnt_o      (inst_grant),
       .gnt_index_o(inst_idx_o),
       .gnt_valid_o(inst_valid_o)

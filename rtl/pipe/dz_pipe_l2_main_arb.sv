@@ -322,6 +322,7 @@ module dz_pipe_l2_main_arb #(
       .rst_ni     (rst_ni),
       .req_i      (turn_req & {TurnClasses{turn_rotate}}),
       .hold_i     (1'b0),
+      .advance_i  (1'b1),
       .gnt_o      (turn_gnt),
       .gnt_index_o(),
       .gnt_valid_o()

@@ -89,6 +89,7 @@ module dz_pipe_l2_replay #(
       .rst_ni     (rst_ni),
       .req_i      (acq_valid_i),
       .hold_i     (1'b0),
+      .advance_i  (1'b1),
       .gnt_o      (port_gnt),
       .gnt_index_o(port_idx),
       .gnt_valid_o(port_any)

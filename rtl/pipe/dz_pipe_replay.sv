@@ -136,7 +136,7 @@ module dz_pipe_replay #(
   logic [Entries-1:0] lost_q;  // its last pass lost its bank or tag port
   logic [Entries-1:0] urgent_q;  // and so did the pass before
   logic [Entries-1:0][Entries-1:0] older_q;  // loads of the same core word that came first
-  logic [Entries-1:0] older_wait;
+  logic [Entries-1:0] older_wait_q;  // an older load of its core word is still queued
   logic [Entries-1:0] alloc_older;
 
   event_t mshr_event;
@@ -255,11 +255,10 @@ module dz_pipe_replay #(
     assign alloc_older[entry] = valid_q[entry] &&
                                 (addr_q[entry][PaBits-1:PaBits-WordAddr] ==
                                  alloc_addr_i[PaBits-1:PaBits-WordAddr]);
-    assign older_wait[entry] = (older_q[entry] & valid_q) != '0;
     assign lp_ready_vec[entry] = valid_q[entry] && (cond_q[entry] == CondReady) &&
-                                 !main_q[entry] && !older_wait[entry];
+                                 !main_q[entry] && !older_wait_q[entry];
     assign mp_ready_vec[entry] = valid_q[entry] && (cond_q[entry] == CondReady) &&
-                                 main_q[entry] && !older_wait[entry];
+                                 main_q[entry] && !older_wait_q[entry];
   end
 
   // URGENT LOADS
@@ -307,26 +306,30 @@ module dz_pipe_replay #(
   assign lp_hold_o   = lp_hold_q;
   assign clear_req_o = clear_req_q;
 
+  // Both picks are made without clear_i, which arrives late from the main pipe. It only selects
+  // the issue and moves the turn of the arbiter whose pick is used. The other loads' turn stands
+  // still while urgent ones are offered.
   dz_rr_arb #(
       .N(Entries)
   ) u_urgent_arb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .req_i      (clear_i ? urgent_ready_vec : '0),
+      .req_i      (urgent_ready_vec),
       .hold_i     (1'b0),
+      .advance_i  (clear_i),
       .gnt_o      (urgent_pick),
       .gnt_index_o(urgent_idx),
       .gnt_valid_o()
   );
 
-  // The other loads' turn stands still while urgent ones are offered
   dz_rr_arb #(
       .N(Entries)
   ) u_lp_arb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .req_i      (urgent_offer ? '0 : normal_ready_vec),
-      .hold_i     (lp_keep_q && !urgent_offer),
+      .req_i      (normal_ready_vec),
+      .hold_i     (lp_keep_q),
+      .advance_i  (!urgent_offer),
       .gnt_o      (normal_pick),
       .gnt_index_o(normal_idx),
       .gnt_valid_o(normal_valid)
@@ -343,6 +346,7 @@ module dz_pipe_replay #(
       .rst_ni     (rst_ni),
       .req_i      (mp_ready_vec),
       .hold_i     (mp_keep_q),
+      .advance_i  (1'b1),
       .gnt_o      (mp_pick),
       .gnt_index_o(mp_issue_idx_o),
       .gnt_valid_o(mp_issue_valid_o)
@@ -358,14 +362,57 @@ module dz_pipe_replay #(
     end
   end
 
-  assign lp_issue_tag_o = tag_q[lp_issue_idx_o];
-  assign lp_issue_addr_o = addr_q[lp_issue_idx_o];
-  assign lp_issue_size_o = size_q[lp_issue_idx_o];
-  assign lp_issue_err_o = err_q[lp_issue_idx_o];
-  assign lp_issue_fwd_mask_o = fwd_mask_q[lp_issue_idx_o];
-  assign lp_issue_fwd_data_o = fwd_data_q[lp_issue_idx_o];
-  assign lp_issue_zero_o = zero_q[lp_issue_idx_o];
-  assign lp_issue_urgent_o = urgent_offer;
+  // LOAD PIPE PAYLOAD
+  typedef struct packed {
+    logic [TagBits-1:0]   tag;
+    logic [PaBits-1:0]    addr;
+    logic [2:0]           size;
+    logic                 err;
+    logic [WordBytes-1:0] fwd_mask;
+    logic [WordBits-1:0]  fwd_data;
+    logic                 zero;
+  } lp_payload_t;
+
+  lp_payload_t [Entries-1:0] entry_payload;
+  lp_payload_t               issue_payload;
+  lp_payload_t               mp_payload;
+  logic        [Entries-1:0] lp_read;
+  logic        [Entries-1:0] mp_read;
+
+  for (genvar entry = 0; entry < Entries; entry++) begin : gen_payload
+    assign entry_payload[entry] = '{
+            tag: tag_q[entry],
+            addr: addr_q[entry],
+            size: size_q[entry],
+            err: err_q[entry],
+            fwd_mask: fwd_mask_q[entry],
+            fwd_data: fwd_data_q[entry],
+            zero: zero_q[entry]
+        };
+  end
+
+  // The payloads are read with the one-hot picks, so no index decode lies on the path. With no
+  // pick they show entry 0, as an index read did.
+  assign lp_read = lp_pick | Entries'(!lp_issue_valid_o);
+  assign mp_read = mp_pick | Entries'(!mp_issue_valid_o);
+
+  always_comb begin
+    issue_payload = '0;
+    mp_payload    = '0;
+    for (int unsigned entry = 0; entry < Entries; entry++) begin
+      issue_payload |= entry_payload[entry] & {$bits(lp_payload_t) {lp_read[entry]}};
+      mp_payload |= entry_payload[entry] & {$bits(lp_payload_t) {mp_read[entry]}};
+    end
+  end
+
+  assign lp_issue_tag_o      = issue_payload.tag;
+  assign lp_issue_addr_o     = issue_payload.addr;
+  assign lp_issue_size_o     = issue_payload.size;
+  assign lp_issue_err_o      = issue_payload.err;
+  assign lp_issue_fwd_mask_o = issue_payload.fwd_mask;
+  assign lp_issue_fwd_data_o = issue_payload.fwd_data;
+  assign lp_issue_zero_o     = issue_payload.zero;
+  assign lp_issue_urgent_o   = urgent_offer;
 
   // A load held for a CBO_ZERO is younger than every buffered store, which drains ahead of that
   // CBO. Stores therefore pass it, or the CBO would wait for the load that waits for the CBO.
@@ -386,9 +433,9 @@ module dz_pipe_replay #(
     end
   end
 
-  assign mp_issue_tag_o  = tag_q[mp_issue_idx_o];
-  assign mp_issue_line_o = addr_q[mp_issue_idx_o][PaBits-1:dz_offset_bits(Cfg)];
-  assign mp_issue_size_o = size_q[mp_issue_idx_o];
+  assign mp_issue_tag_o  = mp_payload.tag;
+  assign mp_issue_line_o = mp_payload.addr[PaBits-1:dz_offset_bits(Cfg)];
+  assign mp_issue_size_o = mp_payload.size;
 
   // FREE-MSHR WAKE-UPS
   // The install wakes one waiter for a free MSHR. Besides, while an MSHR is free and no woken
@@ -404,7 +451,7 @@ module dz_pipe_replay #(
   for (genvar entry = 0; entry < Entries; entry++) begin : gen_any_wait
     // A load behind an older one of its word is not woken, or it would hold the wake-up
     assign any_wait_vec[entry] = valid_q[entry] && (cond_q[entry] == CondAnyMshr) &&
-                                 !older_wait[entry];
+                                 !older_wait_q[entry];
   end
 
   assign token_out  = |(token_q & valid_q);
@@ -417,15 +464,55 @@ module dz_pipe_replay #(
       .rst_ni     (rst_ni),
       .req_i      (wake_event ? any_wait_vec : '0),
       .hold_i     (1'b0),
+      .advance_i  (1'b1),
       .gnt_o      (any_pick),
       .gnt_index_o(),
       .gnt_valid_o(wake_any)
   );
 
+  // OCCUPANCY AND SAME-WORD ORDER
+  // The wait behind an older load of the same word is registered, which keeps the reduction over
+  // every entry off the issue paths. It is built from the next masks and occupancy.
+  logic [Entries-1:0]              valid_d;
+  logic [Entries-1:0][Entries-1:0] older_d;
+  logic [Entries-1:0]              older_wait_d;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < Entries; entry++) begin
+      valid_d[entry] = valid_q[entry];
+      // A freed entry is dropped from every mask before its slot can be taken again
+      older_d[entry] = older_q[entry] & valid_q;
+      if (lp_upd_valid_i && (32'(lp_upd_idx_i) == entry)) begin
+        valid_d[entry] = !lp_upd_done_i;
+      end
+      if (mp_upd_valid_i && (32'(mp_upd_idx_i) == entry)) begin
+        valid_d[entry] = !mp_upd_done_i;
+      end
+      if (alloc_valid_i && free_onehot[entry]) begin
+        valid_d[entry] = 1'b1;
+        older_d[entry] = alloc_older;
+      end
+    end
+    for (int unsigned entry = 0; entry < Entries; entry++) begin
+      older_wait_d[entry] = (older_d[entry] & valid_d) != '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q      <= '0;
+      older_q      <= '0;
+      older_wait_q <= '0;
+    end else begin
+      valid_q      <= valid_d;
+      older_q      <= older_d;
+      older_wait_q <= older_wait_d;
+    end
+  end
+
   // ENTRY STATE
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q    <= '0;
       cond_q     <= '0;
       wait_idx_q <= '0;
       wait_gen_q <= '0;
@@ -440,7 +527,6 @@ module dz_pipe_replay #(
       zero_q     <= '0;
       lost_q     <= '0;
       urgent_q   <= '0;
-      older_q    <= '0;
     end else begin
       for (int unsigned entry = 0; entry < Entries; entry++) begin
         // Events on sleeping entries
@@ -482,7 +568,6 @@ module dz_pipe_replay #(
         // Results from the pipes
         if (lp_upd_valid_i && (32'(lp_upd_idx_i) == entry)) begin
           token_q[entry]    <= 1'b0;
-          valid_q[entry]    <= !lp_upd_done_i;
           cond_q[entry]     <= register_cond(lp_upd_cond_i, lp_upd_wait_idx_i, lp_upd_wait_gen_i);
           wait_idx_q[entry] <= lp_upd_wait_idx_i;
           wait_gen_q[entry] <= lp_upd_wait_gen_i;
@@ -492,7 +577,6 @@ module dz_pipe_replay #(
         end
         if (mp_upd_valid_i && (32'(mp_upd_idx_i) == entry)) begin
           token_q[entry]    <= 1'b0;
-          valid_q[entry]    <= !mp_upd_done_i;
           cond_q[entry]     <= register_cond(mp_upd_cond_i, mp_upd_wait_idx_i, mp_upd_wait_gen_i);
           wait_idx_q[entry] <= mp_upd_wait_idx_i;
           wait_gen_q[entry] <= mp_upd_wait_gen_i;
@@ -500,9 +584,6 @@ module dz_pipe_replay #(
           lost_q[entry]     <= 1'b0;
           urgent_q[entry]   <= 1'b0;
         end
-
-        // A freed entry is dropped from every mask before its slot can be taken again
-        older_q[entry] <= older_q[entry] & valid_q;
 
         // Loads held for a CBO_ZERO that has been performed are older than any later one, which
         // must then wait for them
@@ -512,7 +593,6 @@ module dz_pipe_replay #(
 
         // New request
         if (alloc_valid_i && free_onehot[entry]) begin
-          valid_q[entry]    <= 1'b1;
           token_q[entry]    <= 1'b0;
           err_q[entry]      <= 1'b0;
           cond_q[entry]     <= register_cond(alloc_cond_i, alloc_wait_idx_i, alloc_wait_gen_i);
@@ -527,7 +607,6 @@ module dz_pipe_replay #(
           zero_q[entry]     <= alloc_zero_i && zero_pending_i;
           lost_q[entry]     <= alloc_lost_i;
           urgent_q[entry]   <= 1'b0;
-          older_q[entry]    <= alloc_older;
         end
       end
     end
@@ -572,6 +651,12 @@ module dz_pipe_replay #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    lp_upd_valid_i && mp_upd_valid_i |-> lp_upd_idx_i != mp_upd_idx_i)
   else $error("dz_pipe_replay: two results for one entry");
+
+  for (genvar entry = 0; entry < Entries; entry++) begin : gen_older_wait
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     older_wait_q[entry] == ((older_q[entry] & valid_q) != '0))
+    else $error("dz_pipe_replay: wait flag of entry %0d out of step with its older loads", entry);
+  end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) lp_issue_ready_i |-> lp_issue_valid_o)
   else $error("dz_pipe_replay: load pipe took an issue that was not offered");

@@ -6,13 +6,14 @@ module dz_rr_arb #(
     input  logic                  clk_i,
     input  logic                  rst_ni,
     input  logic [         N-1:0] req_i,
-    input  logic                  hold_i,       // keep last cycle's grant
+    input  logic                  hold_i,       // keep the last winner's grant
+    input  logic                  advance_i,    // this cycle's grant is used and moves the turn
     output logic [         N-1:0] gnt_o,
     output logic [IndexWidth-1:0] gnt_index_o,
     output logic                  gnt_valid_o
 );
 
-  logic [N-1:0] last_gnt_q;  // winner of the last grant
+  logic [N-1:0] last_gnt_q;  // winner of the last used grant
   logic [N-1:0] above_last_q;  // requesters after the last winner in turn
   logic [N-1:0] masked_first;
   logic [N-1:0] any_first;
@@ -62,7 +63,7 @@ module dz_rr_arb #(
     if (!rst_ni) begin
       last_gnt_q   <= '0;
       above_last_q <= '0;
-    end else if (gnt_valid_o) begin
+    end else if (gnt_valid_o && advance_i) begin
       last_gnt_q   <= gnt_o;
       above_last_q <= ~((gnt_o << 1) - N'(1));
     end

@@ -679,8 +679,10 @@ module dz_pipe_replay_formal #(
   for (genvar entry = 0; entry < Entries; entry++) begin : gen_urgent
     always_comb begin
       if (!init_q) begin
+        older_wait_kept :
+        assert (u_dut.older_wait_q[entry] == ((u_dut.older_q[entry] & u_dut.valid_q) != '0));
         if (in_lp_q[entry] || in_mp_q[entry]) begin
-          issued_in_order : assert (!u_dut.older_wait[entry]);
+          issued_in_order : assert ((u_dut.older_q[entry] & u_dut.valid_q) == '0);
         end
         if (u_dut.urgent_q[entry] && !urgent_past_q[entry]) begin
           urgent_second_loss : assert (second_loss_q[entry]);
@@ -697,7 +699,7 @@ module dz_pipe_replay_formal #(
           urgent_cond :
           assert (u_dut.cond_q[entry] == DZ_RQ_READY && !in_mp_q[entry]
                   || u_dut.cond_q[entry] == DZ_RQ_BUSY && in_lp_q[entry]);
-          urgent_in_order : assert (!u_dut.older_wait[entry]);
+          urgent_in_order : assert ((u_dut.older_q[entry] & u_dut.valid_q) == '0);
         end
       end
     end

@@ -5,7 +5,8 @@ module dz_rr_arb_formal #(
     input logic         clk_i,
     input logic         rst_ni,
     input logic [N-1:0] req_i,
-    input logic         hold_i
+    input logic         hold_i,
+    input logic         advance_i
 );
 
   localparam int unsigned IndexWidth = (N > 1) ? $clog2(N) : 1;
@@ -22,6 +23,7 @@ module dz_rr_arb_formal #(
       .rst_ni     (rst_ni),
       .req_i      (req_i),
       .hold_i     (hold_i),
+      .advance_i  (advance_i),
       .gnt_o      (gnt),
       .gnt_index_o(gnt_index),
       .gnt_valid_o(gnt_valid)
@@ -38,7 +40,7 @@ module dz_rr_arb_formal #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       last_gnt_q <= '0;
-    end else if (gnt_valid) begin
+    end else if (gnt_valid && advance_i) begin
       last_gnt_q <= gnt;
     end
   end
@@ -54,16 +56,17 @@ module dz_rr_arb_formal #(
   end
 
   // WAIT COUNTERS
-  // Cycles in which a requester was passed over by a free (not held) grant
+  // Cycles in which a requester was passed over by a used grant that was not held. A grant that
+  // is not used leaves the turn where it was.
   logic [WaitWidth-1:0] wait_q[N];
 
   for (genvar index = 0; index < N; index++) begin : gen_wait
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         wait_q[index] <= '0;
-      end else if (!req_i[index] || gnt[index]) begin
+      end else if (!req_i[index] || (gnt[index] && advance_i)) begin
         wait_q[index] <= '0;
-      end else if (!hold_i) begin
+      end else if (!hold_i && advance_i) begin
         wait_q[index] <= wait_q[index] + 1'b1;
       end
     end
@@ -71,7 +74,7 @@ module dz_rr_arb_formal #(
     always_comb begin
       if (rst_ni && !init_q) begin
         wait_bound : assert (int'(wait_q[index]) <= N - 1);
-        wait_longest : cover (int'(wait_q[index]) == N - 1 && gnt[index]);
+        wait_longest : cover (int'(wait_q[index]) == N - 1 && gnt[index] && advance_i);
         if (int'(wait_q[index]) == N - 1 && req_i[index] && !hold_i) begin
           granted_in_turn : assert (gnt[index]);
         end
@@ -92,6 +95,7 @@ module dz_rr_arb_formal #(
       if (hold_i) begin
         grant_held : assert (gnt == last_gnt_q);
       end
+      turn_used_grants : assert (u_dut.last_gnt_q == last_gnt_q);
     end
   end
 

@@ -7,6 +7,7 @@ module dz_rr_arb_sva #(
     input logic                  rst_ni,
     input logic [         N-1:0] req_i,
     input logic                  hold_i,
+    input logic                  advance_i,
     input logic [         N-1:0] gnt_o,
     input logic [IndexWidth-1:0] gnt_index_o,
     input logic                  gnt_valid_o
@@ -19,7 +20,7 @@ module dz_rr_arb_sva #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       last_gnt_q <= '0;
-    end else if (gnt_valid_o) begin
+    end else if (gnt_valid_o && advance_i) begin
       last_gnt_q <= gnt_o;
     end
   end
@@ -53,16 +54,16 @@ module dz_rr_arb_sva #(
   assert property (hold_i && (last_gnt_q & req_i) != '0 |-> gnt_o == last_gnt_q)
   else $error("dz_rr_arb_sva: hold did not keep the last grant");
 
-  // A request held high loses at most N-1 grants that are not held
+  // A request held high loses at most N-1 used grants that are not held
   for (genvar index = 0; index < N; index++) begin : gen_wait
     logic [WaitWidth-1:0] wait_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         wait_q <= '0;
-      end else if (!req_i[index] || gnt_o[index]) begin
+      end else if (!req_i[index] || (gnt_o[index] && advance_i)) begin
         wait_q <= '0;
-      end else if (!hold_i) begin
+      end else if (!hold_i && advance_i) begin
         wait_q <= wait_q + 1'b1;
       end
     end
@@ -85,6 +86,7 @@ bind dz_rr_arb dz_rr_arb_sva #(
     .rst_ni     (rst_ni),
     .req_i      (req_i),
     .hold_i     (hold_i),
+    .advance_i  (advance_i),
     .gnt_o      (gnt_o),
     .gnt_index_o(gnt_index_o),
     .gnt_valid_o(gnt_valid_o)

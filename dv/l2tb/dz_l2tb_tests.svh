@@ -455,6 +455,7 @@
     `include "dz_l2tb_stress.svh"
     `include "dz_l2tb_rules.svh"
     `include "dz_l2tb_stream.svh"
+    `include "dz_l2tb_pipe.svh"
 
     task run_test(string name);
       case (name)
@@ -509,6 +510,8 @@
         "zero_poison": t_zero_poison();
         "grant_probe_fill": t_grant_probe_fill();
         "snoop_stream": t_snoop_stream();
+        "line_race":  t_line_race();
+        "ecc_ways":   t_ecc_ways();
         default: begin
           fail($sformatf("unknown test %s", name));
         end

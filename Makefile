@@ -219,12 +219,26 @@ synth pnr pnr-report:
 	@[ -f syn/Makefile ] || { echo "error: syn/Makefile is missing" >&2; exit 1; }
 	$(MAKE) -C syn $@
 
-# Gate-level checks of the L1 default netlist that make synth leaves: one top-level test in
-# Verilator and reset from X in Icarus Verilog
-NETLIST ?= $(BUILD)/synth/results/asap7/dz_l1_build_b0/base/1_2_yosys.v
+# Gate-level checks of the default netlists that make synth leaves (the L2 one with
+# SYNTH_TOP=dz_l2_build SYNTH_BUILD=1): for each variant one top-level test in Verilator and
+# reset from X in Icarus Verilog. NETLIST_VARIANTS chooses the variants.
+NETLIST_VARIANTS ?= l1 l2
+NETLIST    ?= $(BUILD)/synth/results/asap7/dz_l1_build_b0/base/1_2_yosys.v
+NETLIST_L2 ?= $(BUILD)/synth/results/asap7/dz_l2_build_b1/base/1_2_yosys.v
 
 netlist:
-	scripts/netlist_check.sh $(NETLIST)
+	@[ -n "$(strip $(NETLIST_VARIANTS))" ] || { echo "FAIL no variant in NETLIST_VARIANTS" >&2; exit 1; }
+	@status=0; for variant in $(NETLIST_VARIANTS); do \
+	  case $$variant in \
+	    l1) netlist=$(NETLIST);; \
+	    l2) netlist=$(NETLIST_L2);; \
+	    *) echo "FAIL unknown variant $$variant in NETLIST_VARIANTS"; status=1; continue;; \
+	  esac; \
+	  scripts/netlist_check.sh $$variant $$netlist $(BUILD)/netlist/$$variant || status=1; \
+	done; \
+	[ "$$status" = 0 ] && echo "PASS make netlist ($(NETLIST_VARIANTS))" || \
+	  echo "FAIL make netlist ($(NETLIST_VARIANTS))"; \
+	exit $$status
 
 clean:
 	rm -rf $(BUILD)

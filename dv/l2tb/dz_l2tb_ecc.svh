@@ -746,6 +746,8 @@
           end
           while (!flushed && !hit) begin
             @(negedge clk);
+            // A netlist has no stage-2 names, so there the flip never comes and the test fails
+`ifndef DZ_TB_NETLIST
             if (gen_l2[0].u_cache.u_main.s2_valid &&
                 gen_l2[0].u_cache.u_main.s2_op.kind.name() == "OP_FLUSH" &&
                 int'(gen_l2[0].u_cache.u_main.s2_op.way) == way &&
@@ -756,6 +758,7 @@
                                          code_of(word) * CodeBits, CodeBits, 2), 2);
               hit = 1'b1;
             end
+`endif
           end
         join
         wait_all_idle();

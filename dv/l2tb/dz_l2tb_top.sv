@@ -73,6 +73,24 @@ module dz_l2tb_top #(
   int unsigned flush_ops  [MaxL2s];  // operations issued by the walk, retries included
 
   for (genvar k = 0; k < NumL2s; k++) begin : gen_l2
+`ifdef DZ_TB_NETLIST
+    // Synthesized netlist of dz_l2_build, which has flat ports and no parameters
+    dz_l2_build u_cache (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .inner_req_i     (inner_req[k]),
+      .inner_rsp_o     (inner_rsp[k]),
+      .ace_req_o       (ace_req[k]),
+      .ace_rsp_i       (ace_rsp[k]),
+      .tlbm_valid_o    (tlbm_valid[k]),
+      .tlbm_ready_i    (tlbm_ready[k]),
+      .tlbm_o          (tlbm_msg[k]),
+      .tlbm_sync_done_i(tlbm_sync_done[k]),
+      .apb_req_i       (apb_req[k]),
+      .apb_rsp_o       (apb_rsp[k]),
+      .irq_o           (irq[k])
+    );
+`else
     dz_l2_cache #(
       .Cfg(Cfg),
       .inner_req_t(tb_inner_req_t),
@@ -97,6 +115,7 @@ module dz_l2tb_top #(
       .apb_rsp_o       (apb_rsp[k]),
       .irq_o           (irq[k])
     );
+`endif
 
     for (genvar p = 0; p < Ports; p++) begin : gen_l1
       dz_l2tb_l1 #(

@@ -68,6 +68,8 @@
                    ace_rsp[k].b.resp);
         end
 
+        // Internal names, which a netlist does not keep
+`ifndef DZ_TB_NETLIST
         // Main pipe stage 2
         if (u_cache.u_main.s2_valid &&
             traced({u_cache.u_main.s2_op.line, {dz_offset_bits(Cfg) {1'b0}}})) begin
@@ -127,9 +129,12 @@
             end
           end
         end
+`endif
       end
     end
 
+    // Internal names again, so a netlist is traced at its ports only
+`ifndef DZ_TB_NETLIST
     // A dirty victim whose read found an uncorrectable word is put back into its way. The
     // message names the operation that chose the victim, one stage earlier.
     string victim_kind;
@@ -151,3 +156,4 @@
       if (!rst_n || !u_cache.u_flush.busy_o) flush_ops[k] = 0;
       else if (u_cache.u_flush.req_valid_o && u_cache.u_flush.req_ready_i) flush_ops[k]++;
     end
+`endif

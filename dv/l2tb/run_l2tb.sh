@@ -35,6 +35,24 @@ bin=$obj/Vdz_l2tb_top
 mkdir -p "$obj"
 cd "$root"
 
+rtl_files=(-f rtl/dz_l2_cache.f)
+sources=(rtl dv/model dv/ace dv/agents dv/tb/dz_tb_inject.sv dv/l2tb)
+
+# DZ_NETLIST names a synthesized netlist of dz_l2_build at this build, which then stands in
+# for the RTL, with the PDK's cell models and the macro models of rtl/prim/asap7. The build
+# goes under DZ_NETLIST_DIR.
+if [ -n "${DZ_NETLIST:-}" ]; then
+  [ -f "$DZ_NETLIST" ] || { echo "FAIL netlist $DZ_NETLIST not found"; exit 1; }
+  [ -n "${FLOW_HOME:-}" ] || { echo "FAIL FLOW_HOME is not set, so the cell models are not found"; exit 1; }
+  cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
+  obj=${DZ_NETLIST_DIR:-$root/build/tests}/netlist_l2b${build}_n${l2s}
+  bin=$obj/Vdz_l2tb_top
+  mkdir -p "$obj"
+  rtl_files=(${DZ_NETLIST_FLAGS:-} +define+DZ_TB_NETLIST -Wno-SPECIFYIGN rtl/pkg/dz_pkg.sv
+    "$DZ_NETLIST" "$cells"/asap7sc7p5t_*.v rtl/prim/asap7/*.sv)
+  sources+=("$DZ_NETLIST")
+fi
+
 args=(--binary --timing --assert "${coverage_build[@]}" -j "${DZ_VERILATOR_JOBS:-2}"
   --x-assign unique --x-initial unique
   -Wno-fatal -Wno-lint -Wno-style
@@ -42,10 +60,9 @@ args=(--binary --timing --assert "${coverage_build[@]}" -j "${DZ_VERILATOR_JOBS:
   -GBuild="$build" -GNumL2s="$l2s"
   -MAKEFLAGS "${DZ_OPT_FLAGS:-OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1}"
   -Mdir "$obj" --top-module dz_l2tb_top -o Vdz_l2tb_top
-  rtl/lint/verilator.vlt -f rtl/dz_l2_cache.f
+  rtl/lint/verilator.vlt "${rtl_files[@]}"
   dv/model/dz_tb_pkg.sv dv/ace/*.sv dv/agents/dz_tb_ace_mon.sv
   dv/l2tb/dz_l2tb_pkg.sv dv/l2tb/dz_l2tb_l1.sv dv/l2tb/dz_l2tb_top.sv)
-sources=(rtl dv/model dv/ace dv/agents dv/tb/dz_tb_inject.sv dv/l2tb)
 
 # Parallel runs of one build wait for a single compile
 (
@@ -53,10 +70,10 @@ sources=(rtl dv/model dv/ace dv/agents dv/tb/dz_tb_inject.sv dv/l2tb)
   if [ ! -x "$bin" ] || [ ! -f "$obj/stamp" ] ||
      [ "$(cat "$obj/args" 2>/dev/null)" != "${args[*]}" ] ||
      [ -n "$(find "${sources[@]}" -newer "$obj/stamp" \
-       \( -name '*.sv' -o -name '*.svh' -o -name '*.f' \) 2>/dev/null | head -1)" ]; then
+       \( -name '*.sv' -o -name '*.svh' -o -name '*.f' -o -name '*.v' \) 2>/dev/null | head -1)" ]; then
     if [ -f "$obj/failed" ] && [ "$(cat "$obj/failed")" = "${args[*]}" ] &&
        [ -z "$(find "${sources[@]}" -newer "$obj/failed" \
-         \( -name '*.sv' -o -name '*.svh' -o -name '*.f' \) 2>/dev/null | head -1)" ]; then
+         \( -name '*.sv' -o -name '*.svh' -o -name '*.f' -o -name '*.v' \) 2>/dev/null | head -1)" ]; then
       echo "FAIL build of the L2 testbench for build $build with $l2s L2s failed before, see $obj/build.log"
       exit 1
     fi

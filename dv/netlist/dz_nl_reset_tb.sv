@@ -1,4 +1,4 @@
-// Reset check of the synthesized L1 default build in Icarus Verilog, from X state.
+// Reset check of a synthesized build top in Icarus Verilog, from X state (DZ_NL_L2 for the L2).
 `timescale 1ns / 10ps
 
 module dz_nl_reset_tb;
@@ -12,8 +12,6 @@ module dz_nl_reset_tb;
 
   logic                   clk;
   logic                   rst_n;
-  logic [CoreReqBits-1:0] core_req;
-  logic [CoreRspBits-1:0] core_rsp;
   logic [AceReqBits-1:0]  ace_req;
   logic [AceRspBits-1:0]  ace_rsp;
   logic                   tlbm_valid;
@@ -23,6 +21,29 @@ module dz_nl_reset_tb;
   logic [ApbReqBits-1:0]  apb_req;
   logic [ApbRspBits-1:0]  apb_rsp;
   logic                   irq;
+
+`ifdef DZ_NL_L2
+  logic [InnerReqBits-1:0] inner_req;
+  logic [InnerRspBits-1:0] inner_rsp;
+
+  dz_l2_build u_dut (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .inner_req_i     (inner_req),
+      .inner_rsp_o     (inner_rsp),
+      .ace_req_o       (ace_req),
+      .ace_rsp_i       (ace_rsp),
+      .tlbm_valid_o    (tlbm_valid),
+      .tlbm_ready_i    (tlbm_ready),
+      .tlbm_o          (tlbm_msg),
+      .tlbm_sync_done_i(tlbm_sync_done),
+      .apb_req_i       (apb_req),
+      .apb_rsp_o       (apb_rsp),
+      .irq_o           (irq)
+  );
+`else
+  logic [CoreReqBits-1:0] core_req;
+  logic [CoreRspBits-1:0] core_rsp;
 
   dz_l1_build u_dut (
       .clk_i           (clk),
@@ -39,6 +60,7 @@ module dz_nl_reset_tb;
       .apb_rsp_o       (apb_rsp),
       .irq_o           (irq)
   );
+`endif
 
   initial begin
     clk = 1'b0;
@@ -77,7 +99,11 @@ module dz_nl_reset_tb;
     cycle = 0;
     judged = 1'b0;
     rst_n = 1'bx;
+`ifdef DZ_NL_L2
+    inner_req = 'x;
+`else
     core_req = 'x;
+`endif
     ace_rsp = 'x;
     apb_req = 'x;
     tlbm_ready = 1'b0;

@@ -634,6 +634,8 @@
     end
   end
 
+  // A netlist has none of these internal names, so there the counters stay at zero
+`ifndef DZ_TB_NETLIST
   // FILL-WRITE HOLD OF CACHE 0
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -674,6 +676,7 @@
       repair_was_full     <= int'(gen_cache[0].u_cache.u_scrub.count_q) == 4;
     end
   end
+`endif
 
   // WATCHDOG
   // A hang is a failure: no handshake or response for HangCycles while work is outstanding

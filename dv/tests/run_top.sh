@@ -43,17 +43,18 @@ else
 fi
 
 # DZ_NETLIST names a synthesized netlist of dz_l1_build at this build, which then stands in
-# for the RTL, with the PDK's cell models and the macro models of rtl/prim/asap7.
+# for the RTL, with the PDK's cell models and the macro models of rtl/prim/asap7. The build
+# goes under DZ_NETLIST_DIR.
 sources=(rtl dv/tb dv/agents dv/model dv/tests dv/ace)
 if [ -n "${DZ_NETLIST:-}" ]; then
   [ -f "$DZ_NETLIST" ] || { echo "FAIL netlist $DZ_NETLIST not found"; exit 1; }
   [ -n "${FLOW_HOME:-}" ] || { echo "FAIL FLOW_HOME is not set, so the cell models are not found"; exit 1; }
   cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
-  obj=$root/build/tests/netlist_b${build}_n${caches}
+  obj=${DZ_NETLIST_DIR:-$root/build/tests}/netlist_b${build}_n${caches}
   bin=$obj/Vdz_tb_top
   mkdir -p "$obj"
   # Sixteen C++ groups instead of one per compile job keep each compile within a few gigabytes
-  rtl_files=(--output-groups 16 +define+DZ_TB_NETLIST -Wno-SPECIFYIGN rtl/pkg/dz_pkg.sv "$DZ_NETLIST"
+  rtl_files=(${DZ_NETLIST_FLAGS:---output-groups 16} +define+DZ_TB_NETLIST -Wno-SPECIFYIGN rtl/pkg/dz_pkg.sv "$DZ_NETLIST"
     "$cells"/asap7sc7p5t_*.v rtl/prim/asap7/*.sv)
   sources+=(dv/netlist "$DZ_NETLIST")
 fi

@@ -293,41 +293,63 @@ module dz_data_array #(
   end
 
   // MAIN-PIPE READ DATA
-  // Select the way named in the cycle after the read, then correct each bank
+  // Every way of each bank is corrected before the way is named, because the way select comes
+  // late from the tag compare and must drive only the output multiplexers. A select past the
+  // last way gives the decode of a zero word, as before.
   for (genvar bank = 0; bank < Banks; bank++) begin : gen_mp_bank
-    logic [ RamBits-1:0]                mp_code;
-    logic [DataBits-1:0]                mp_corrected;
-    logic [   Words-1:0]                mp_single;
-    logic [   Words-1:0]                mp_double;
-    logic [   Words-1:0][CheckBits-1:0] mp_syndrome;
-    logic                               mp_bypass;
+    logic [Ways-1:0][DataBits-1:0]                way_corrected;
+    logic [Ways-1:0][   Words-1:0]                way_single;
+    logic [Ways-1:0][   Words-1:0]                way_double;
+    logic [Ways-1:0][   Words-1:0][CheckBits-1:0] way_syndrome;
+    logic [Ways-1:0]                              way_ce;
+    logic [Ways-1:0]                              way_ue;
+    logic [DataBits-1:0]                          mp_corrected;
+    logic [   Words-1:0]                          mp_double;
+    logic [   Words-1:0][CheckBits-1:0]           mp_syndrome;
+    logic                                         mp_ce;
+    logic                                         mp_ue;
+    logic                                         mp_bypass;
 
-    always_comb begin
-      mp_code = '0;
-      for (int unsigned way = 0; way < Ways; way++) begin
-        if (32'(mp_rd_sel_way_i) == way) begin
-          mp_code = ram_rdata[bank][way];
-        end
+    for (genvar way = 0; way < Ways; way++) begin : gen_way_decode
+      for (genvar word = 0; word < Words; word++) begin : gen_decode
+        dz_secded_dec #(
+            .DataWidth(64)
+        ) u_dec (
+            .code_i        (ram_rdata[bank][way][CodeBits*word+:CodeBits]),
+            .data_o        (way_corrected[way][64*word+:64]),
+            .syndrome_o    (way_syndrome[way][word]),
+            .single_error_o(way_single[way][word]),
+            .double_error_o(way_double[way][word])
+        );
       end
+
+      assign way_ce[way] = (way_single[way] != '0);
+      assign way_ue[way] = (way_double[way] != '0);
     end
 
-    for (genvar word = 0; word < Words; word++) begin : gen_decode
-      dz_secded_dec #(
-          .DataWidth(64)
-      ) u_dec (
-          .code_i        (mp_code[CodeBits*word+:CodeBits]),
-          .data_o        (mp_corrected[64*word+:64]),
-          .syndrome_o    (mp_syndrome[word]),
-          .single_error_o(mp_single[word]),
-          .double_error_o(mp_double[word])
-      );
+    // Way select
+    always_comb begin
+      mp_corrected = '0;
+      mp_double    = '0;
+      mp_syndrome  = '0;
+      mp_ce        = 1'b0;
+      mp_ue        = 1'b0;
+      for (int unsigned way = 0; way < Ways; way++) begin
+        if (32'(mp_rd_sel_way_i) == way) begin
+          mp_corrected = way_corrected[way];
+          mp_double    = way_double[way];
+          mp_syndrome  = way_syndrome[way];
+          mp_ce        = way_ce[way];
+          mp_ue        = way_ue[way];
+        end
+      end
     end
 
     assign mp_bypass              = queue_mp_hit[bank];
     assign mp_rd_data_o[bank]     = mp_bypass ? queue_mp_data[bank] : mp_corrected;
     assign mp_rd_poison_o[bank]   = mp_bypass ? queue_mp_poison[bank] : mp_double;
-    assign mp_rd_ce_o[bank]       = !mp_bypass && (mp_single != '0);
-    assign mp_rd_ue_o[bank]       = mp_bypass ? (queue_mp_poison[bank] != '0) : (mp_double != '0);
+    assign mp_rd_ce_o[bank]       = !mp_bypass && mp_ce;
+    assign mp_rd_ue_o[bank]       = mp_bypass ? (queue_mp_poison[bank] != '0) : mp_ue;
     assign mp_rd_syndrome_o[bank] = mp_bypass ? '0 : mp_syndrome;
   end
 

@@ -187,6 +187,9 @@ module dz_pipe_l2_main #(
     input logic prb_close_poison_i,
     input logic [ProbeEntries-1:0] prb_ent_valid_i,
     input logic [LineAddr-1:0] prb_ent_line_i[ProbeEntries],
+    input logic prb_early_valid_i,  // an early probe job is written this cycle
+    input logic [ProbeBits-1:0] prb_early_idx_i,
+    input logic [SetBits-1:0] prb_early_set_i,
     // Tag array
     output logic tag_rd_en_o,
     output logic [SetBits-1:0] tag_rd_set_o,
@@ -593,6 +596,10 @@ module dz_pipe_l2_main #(
       .snp_open_line_i    (snp_open_line_i),
       .prb_ent_valid_i    (prb_ent_valid_i),
       .prb_ent_line_i     (prb_ent_line_i),
+      .prb_idx_i          (prb_idx_i),
+      .prb_early_valid_i  (prb_early_valid_i),
+      .prb_early_idx_i    (prb_early_idx_i),
+      .prb_early_set_i    (prb_early_set_i),
       .tag_rd_en_o        (tag_rd_en_o),
       .tag_rd_set_o       (tag_rd_set_o),
       .tag_rd_tag_i       (tag_rd_tag_i),

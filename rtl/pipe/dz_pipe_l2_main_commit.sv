@@ -253,7 +253,9 @@ module dz_pipe_l2_main_commit #(
     end
   end
 
-  assign s3_tag_wr_o = s3_valid_i && s3_dec_q.tag_wr;
+  // The decision register is cleared when stage 3 is empty, so the tag write, which selects
+  // the data of every tag RAM, needs no valid of its own
+  assign s3_tag_wr_o = s3_dec_q.tag_wr;
   assign s3_tag_way_o = s3_dec_q.tag_way;
   assign s3_tag_value_o = s3_dec_q.tag_value;
   assign s3_tag_state_o = s3_dec_q.tag_state;
@@ -726,6 +728,9 @@ module dz_pipe_l2_main_commit #(
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) prb_valid_o |-> prb_mask_o != '0)
   else $error("dz_pipe_l2_main_commit: probe job without a probe");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s3_dec_q != '0 |-> s3_valid_i)
+  else $error("dz_pipe_l2_main_commit: decision held in an empty stage 3");
 `endif
 
 endmodule

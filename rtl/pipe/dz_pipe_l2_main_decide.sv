@@ -91,6 +91,10 @@ module dz_pipe_l2_main_decide #(
     input logic [LineAddr-1:0] snp_open_line_i[Cfg.snoop_entries],
     input logic [ProbeEntries-1:0] prb_ent_valid_i,
     input logic [LineAddr-1:0] prb_ent_line_i[ProbeEntries],
+    input logic [ProbeBits-1:0] prb_idx_i,
+    input logic prb_early_valid_i,
+    input logic [ProbeBits-1:0] prb_early_idx_i,
+    input logic [SetBits-1:0] prb_early_set_i,
     // Tag array and PLRU reads
     output logic tag_rd_en_o,
     output logic [SetBits-1:0] tag_rd_set_o,
@@ -183,7 +187,9 @@ module dz_pipe_l2_main_decide #(
   logic                                   s2_all_poisoned;
   logic      [  WayBits-1:0]              s2_victim_way;
   logic                                   s2_victim_any;
+  logic      [  TagBits-1:0]              s2_victim_tag;
   dz_state_e                              s2_victim_state;
+  logic      [  DirBits-1:0]              s2_victim_dir;
   logic      [    Ports-1:0]              s2_victim_held;
   logic      [ TreeBits-1:0]              s2_plru_next;
   logic                                   s2_mshr_free;
@@ -241,6 +247,10 @@ module dz_pipe_l2_main_decide #(
       .snp_open_line_i    (snp_open_line_i),
       .prb_ent_valid_i    (prb_ent_valid_i),
       .prb_ent_line_i     (prb_ent_line_i),
+      .prb_idx_i          (prb_idx_i),
+      .prb_early_valid_i  (prb_early_valid_i),
+      .prb_early_idx_i    (prb_early_idx_i),
+      .prb_early_set_i    (prb_early_set_i),
       .tag_rd_en_o        (tag_rd_en_o),
       .tag_rd_set_o       (tag_rd_set_o),
       .tag_rd_tag_i       (tag_rd_tag_i),
@@ -305,7 +315,9 @@ module dz_pipe_l2_main_decide #(
       .s2_all_poisoned_o  (s2_all_poisoned),
       .s2_victim_way_o    (s2_victim_way),
       .s2_victim_any_o    (s2_victim_any),
+      .s2_victim_tag_o    (s2_victim_tag),
       .s2_victim_state_o  (s2_victim_state),
+      .s2_victim_dir_o    (s2_victim_dir),
       .s2_victim_held_o   (s2_victim_held),
       .s2_plru_next_o     (s2_plru_next),
       .s2_mshr_free_o     (s2_mshr_free),
@@ -433,7 +445,9 @@ module dz_pipe_l2_main_decide #(
 
   // Probe first, then retry once the probe data is back in the line
   function automatic decision_t probe_then_wait(decision_t base, logic [WayBits-1:0] way,
-                                                logic [Ports-1:0] mask, dz_prb_op_e op);
+                                                logic [TagBits-1:0] tag, dz_state_e state,
+                                                logic [DirBits-1:0] dir, logic [Ports-1:0] mask,
+                                                dz_prb_op_e op);
     decision_t dec;
     dec = base;
     if (!prb_ready_i) begin
@@ -445,9 +459,9 @@ module dz_pipe_l2_main_decide #(
       dec.prb_op    = op;
       dec.tag_wr    = 1'b1;
       dec.tag_way   = way;
-      dec.tag_value = s2_tags[way];
-      dec.tag_state = s2_states[way];
-      dec.tag_dir   = dir_after_probe(s2_dirs[way], mask, op);
+      dec.tag_value = tag;
+      dec.tag_state = state;
+      dec.tag_dir   = dir_after_probe(dir, mask, op);
       dec.rq_cond   = CondProbe;
       dec.retry     = 1'b1;
     end
@@ -505,7 +519,7 @@ module dz_pipe_l2_main_decide #(
       dec.data_way     = s2_victim_way;
       dec.tag_wr       = 1'b1;
       dec.tag_way      = s2_victim_way;
-      dec.tag_value    = s2_tags[s2_victim_way];
+      dec.tag_value    = s2_victim_tag;
       dec.tag_state    = DZ_STATE_I;
       dec.tag_dir      = '0;
     end
@@ -525,7 +539,7 @@ module dz_pipe_l2_main_decide #(
       dec.data_way     = s2_victim_way;
       dec.tag_wr       = 1'b1;
       dec.tag_way      = s2_victim_way;
-      dec.tag_value    = s2_tags[s2_victim_way];
+      dec.tag_value    = s2_victim_tag;
       dec.tag_state    = DZ_STATE_I;
       dec.tag_dir      = '0;
       dec.err_source   = DZ_ES_WRITEBACK;
@@ -698,8 +712,6 @@ module dz_pipe_l2_main_decide #(
         end
       end
 
-      OP_SNOOP: s2_dec = s2_snoop_dec;
-
       OP_MERGE: begin
         s2_dec.rq_done = 1'b0;
         if (s2_hit && s2_op_i.has_data) begin
@@ -767,7 +779,8 @@ module dz_pipe_l2_main_decide #(
             s2_dec.rq_cond = CondCbo;
           end else if (s2_hit && (s2_dir_probe != '0)) begin
             // A poisoned line too: a Flush or Inval leaves no L1 copy, error or not
-            s2_dec = probe_then_wait(s2_dec, s2_hit_way, s2_dir_probe, s2_dir_probe_op);
+            s2_dec = probe_then_wait(s2_dec, s2_hit_way, s2_tags[s2_hit_way], s2_states[s2_hit_way],
+                                     s2_dirs[s2_hit_way], s2_dir_probe, s2_dir_probe_op);
           end else if (s2_hit && dz_state_poisoned(s2_hit_state)) begin
             s2_dec.rq_done = 1'b1;
             s2_dec.grant   = 1'b1;
@@ -817,7 +830,8 @@ module dz_pipe_l2_main_decide #(
             s2_dec.tag_dir = s2_dir_drop;
             s2_dec.rq_done = 1'b1;
           end else if (s2_dir_probe != '0) begin
-            s2_dec = probe_then_wait(s2_dec, s2_hit_way, s2_dir_probe, s2_dir_probe_op);
+            s2_dec = probe_then_wait(s2_dec, s2_hit_way, s2_tags[s2_hit_way], s2_states[s2_hit_way],
+                                     s2_dirs[s2_hit_way], s2_dir_probe, s2_dir_probe_op);
           end else if (s2_dir_need_unique && !s2_l2_unique &&
                        (s2_zero || !dz_state_poisoned(s2_hit_state))) begin
             // Make the line Unique on ACE, no victim; the install grants it
@@ -854,37 +868,12 @@ module dz_pipe_l2_main_decide #(
           s2_dec.gnt_track = 1'b1;
         end else if (!s2_mshr_free) begin
           s2_dec.rq_cond = DZ_RQ_ANY_MSHR;
-        end else if (!s2_victim_any) begin
-          s2_dec.rq_cond = CondWay;
-        end else if (s2_victim_held != '0) begin
-          // Back-invalidate the victim's L1 copies before it may leave
-          s2_dec = probe_then_wait(s2_dec, s2_victim_way, s2_victim_held, DZ_PRB_INVAL);
-        end else if ((s2_victim_state != DZ_STATE_I) && !s2_ev_free) begin
-          s2_dec.rq_cond = CondWay;
-        end else if (dz_state_dirty(s2_victim_state)) begin
-          s2_dec = evict_victim(s2_dec);
-        end else begin
-          s2_dec = allocate_miss(
-            s2_dec,
-            (s2_op_i.acq_op == DZ_ACQ_ZERO) ? DZ_MSHR_MAKE_UNIQUE :
-                                 (s2_op_i.acq_op == DZ_ACQ_GET_SHARED) ? DZ_MSHR_READ_SHARED :
-                                 DZ_MSHR_READ_UNIQUE
-          );
         end
+        // A miss with a free MSHR takes the victim decision below
       end
 
-      OP_PREFETCH: begin
-        // Only an allocation goes ahead, and every other outcome drops the prefetch. It never
-        // probes an L1 for its victim or moves a dirty one, and it leaves the specification's
-        // reserve of MSHRs free.
-        s2_dec.rq_done = 1'b0;
-        if (!s2_hit && !s2_collide_q && !s2_prb_hit_q && !s2_ev_hit_q && !s2_mshr_hit_q &&
-            !s2_cbo_line && !s2_ue_any && !s2_lost_any && s2_mshr_free && s2_pf_mshr_ok &&
-            s2_victim_any && !dz_state_dirty(s2_victim_state) &&
-            (s2_victim_held == '0) && ((s2_victim_state == DZ_STATE_I) || s2_ev_free)) begin
-          s2_dec = allocate_miss(s2_dec, DZ_MSHR_READ_SHARED);
-        end
-      end
+      // An allocation is decided below, and every other outcome drops the prefetch
+      OP_PREFETCH: s2_dec.rq_done = 1'b0;
 
       OP_REPAIR, OP_FLUSH: s2_dec = s2_maint_dec;
 
@@ -893,7 +882,7 @@ module dz_pipe_l2_main_decide #(
 
     // An acquire or snoop that misses in a set with an uncorrectable tag entry waits for the
     // repair of that way, because the way may hold its line. A correctable entry is repaired.
-    if (s2_ue_any && !s2_hit && ((s2_op_i.kind == OP_ACQ) || (s2_op_i.kind == OP_SNOOP))) begin
+    if (s2_ue_any && !s2_hit && (s2_op_i.kind == OP_ACQ)) begin
       s2_dec            = '0;
       s2_dec.retry      = 1'b1;
       s2_dec.rq_cond    = DZ_RQ_READY;
@@ -907,7 +896,73 @@ module dz_pipe_l2_main_decide #(
   end
 
 
-  assign s2_dec_o    = s2_dec;
+  // VICTIM DECISION
+  // The victim is known last in stage 2, so a miss that needs one, and the snoop decision, are
+  // chosen after every other outcome is settled.
+  logic      s2_acq_alloc;  // an acquire misses, with a free MSHR and no error in its set
+  logic      s2_pf_alloc;
+  decision_t s2_alloc_dec;
+  decision_t s2_snoop_out;
+
+  assign s2_acq_alloc = (s2_op_i.kind == OP_ACQ) && !s2_collide_q && !s2_snp_claim &&
+      !s2_prb_hit_q && !s2_ev_hit_q && !s2_mshr_hit_q && !s2_cbo_line && !s2_cbo && !s2_hit &&
+      !s2_all_poisoned && !s2_lost_any && s2_mshr_free && !s2_ue_any;
+
+  // A prefetch never probes an L1 for its victim or moves a dirty one, and it leaves the
+  // specification's reserve of MSHRs free
+  assign s2_pf_alloc = (s2_op_i.kind == OP_PREFETCH) && !s2_hit && !s2_collide_q &&
+      !s2_prb_hit_q && !s2_ev_hit_q && !s2_mshr_hit_q && !s2_cbo_line && !s2_ue_any &&
+      !s2_lost_any && s2_mshr_free && s2_pf_mshr_ok && s2_victim_any &&
+      !dz_state_dirty(s2_victim_state) && (s2_victim_held == '0) &&
+      ((s2_victim_state == DZ_STATE_I) || s2_ev_free);
+
+  always_comb begin
+    s2_alloc_dec = s2_base;
+    s2_alloc_dec.rq_done = 1'b0;
+    if (s2_op_i.kind == OP_PREFETCH) begin
+      s2_alloc_dec = allocate_miss(s2_alloc_dec, DZ_MSHR_READ_SHARED);
+    end else if (!s2_victim_any) begin
+      s2_alloc_dec.rq_cond = CondWay;
+    end else if (s2_victim_held != '0) begin
+      // Back-invalidate the victim's L1 copies before it may leave
+      s2_alloc_dec = probe_then_wait(s2_alloc_dec, s2_victim_way, s2_victim_tag, s2_victim_state,
+                                     s2_victim_dir, s2_victim_held, DZ_PRB_INVAL);
+    end else if ((s2_victim_state != DZ_STATE_I) && !s2_ev_free) begin
+      s2_alloc_dec.rq_cond = CondWay;
+    end else if (dz_state_dirty(s2_victim_state)) begin
+      s2_alloc_dec = evict_victim(s2_alloc_dec);
+    end else begin
+      s2_alloc_dec = allocate_miss(
+        s2_alloc_dec,
+        (s2_op_i.acq_op == DZ_ACQ_ZERO) ? DZ_MSHR_MAKE_UNIQUE :
+                             (s2_op_i.acq_op == DZ_ACQ_GET_SHARED) ? DZ_MSHR_READ_SHARED :
+                             DZ_MSHR_READ_UNIQUE
+      );
+    end
+    if (s2_ce_any) begin
+      s2_alloc_dec.repair     = 1'b1;
+      s2_alloc_dec.repair_way = s2_ce_way;
+    end
+  end
+
+  // The snoop decision with the tag errors of its set
+  always_comb begin
+    s2_snoop_out = s2_snoop_dec;
+    if (s2_ue_any && !s2_hit) begin
+      s2_snoop_out            = '0;
+      s2_snoop_out.retry      = 1'b1;
+      s2_snoop_out.rq_cond    = DZ_RQ_READY;
+      s2_snoop_out.repair     = 1'b1;
+      s2_snoop_out.repair_way = s2_ue_way;
+      s2_snoop_out.err_source = DZ_ES_SNOOP;
+    end else if (s2_ce_any) begin
+      s2_snoop_out.repair     = 1'b1;
+      s2_snoop_out.repair_way = s2_ce_way;
+    end
+  end
+
+  assign s2_dec_o = (s2_op_i.kind == OP_SNOOP) ? s2_snoop_out :
+                    (s2_acq_alloc || s2_pf_alloc) ? s2_alloc_dec : s2_dec;
   assign s2_ev_idx_o = s2_ev_idx_q;
 
   // ASSERTIONS

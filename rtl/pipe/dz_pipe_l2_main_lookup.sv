@@ -70,6 +70,10 @@ module dz_pipe_l2_main_lookup #(
     input logic [LineAddr-1:0] snp_open_line_i[Cfg.snoop_entries],
     input logic [ProbeEntries-1:0] prb_ent_valid_i,
     input logic [LineAddr-1:0] prb_ent_line_i[ProbeEntries],
+    input logic [ProbeBits-1:0] prb_idx_i,  // entry that a stage-3 probe job is written to
+    input logic prb_early_valid_i,  // an early probe job is written this cycle
+    input logic [ProbeBits-1:0] prb_early_idx_i,
+    input logic [SetBits-1:0] prb_early_set_i,
     // Tag array and PLRU reads
     output logic tag_rd_en_o,
     output logic [SetBits-1:0] tag_rd_set_o,
@@ -140,7 +144,9 @@ module dz_pipe_l2_main_lookup #(
     output logic s2_all_poisoned_o,
     output logic [WayBits-1:0] s2_victim_way_o,
     output logic s2_victim_any_o,
+    output logic [TagBits-1:0] s2_victim_tag_o,
     output dz_pkg::dz_state_e s2_victim_state_o,
+    output logic [DirBits-1:0] s2_victim_dir_o,
     output logic [Ports-1:0] s2_victim_held_o,
     output logic [TreeBits-1:0] s2_plru_next_o,
     output logic s2_mshr_free_o,
@@ -224,6 +230,33 @@ module dz_pipe_l2_main_lookup #(
     end else if (s1_valid_i) begin
       s2_snp_claim_q <= s1_snp_claim;
       s2_snp_older_q <= (s1_op_i.kind == OP_SNOOP) && snp_older_i[SlotBits'(s1_op_i.idx)];
+    end
+  end
+
+  // PROBE JOBS IN THE SET
+  // The set of every probe entry is compared in stage 1, so that stage 2 compares only tags
+  // against the ways. An entry written at the end of stage 1 is compared on its new line, and
+  // lines change only when an entry is written.
+  logic [ProbeEntries-1:0] s1_prb_in_set;
+  logic [ProbeEntries-1:0] s2_prb_in_set_q;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < ProbeEntries; entry++) begin
+      if (s3_prb_alloc_i && (prb_idx_i == ProbeBits'(entry))) begin
+        s1_prb_in_set[entry] = s3_prb_line_i[SetBits-1:0] == s1_set;
+      end else if (prb_early_valid_i && (prb_early_idx_i == ProbeBits'(entry))) begin
+        s1_prb_in_set[entry] = prb_early_set_i == s1_set;
+      end else begin
+        s1_prb_in_set[entry] = prb_ent_line_i[entry][SetBits-1:0] == s1_set;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_prb_in_set_q <= '0;
+    end else if (s1_valid_i) begin
+      s2_prb_in_set_q <= s1_prb_in_set;
     end
   end
 
@@ -392,15 +425,12 @@ module dz_pipe_l2_main_lookup #(
   logic      [    Ways-1:0] s2_probe_busy;
   logic      [    Ways-1:0] s2_avail;
   logic      [    Ways-1:0] s2_unheld;
-  logic      [    Ways-1:0] s2_cand;
-  logic      [    Ways-1:0] s2_invalid;
-  logic      [ WayBits-1:0] s2_invalid_way;
-  logic                     s2_invalid_any;
-  logic      [ WayBits-1:0] s2_plru_way;
-  logic                     s2_plru_any;
+  logic      [    Ways-1:0] s2_victim_oh;
   logic      [ WayBits-1:0] s2_victim_way;
   logic                     s2_victim_any;
+  logic      [ TagBits-1:0] s2_victim_tag;
   dz_state_e                s2_victim_state;
+  logic      [ DirBits-1:0] s2_victim_dir;
   logic      [   Ports-1:0] s2_victim_held;
   logic      [TreeBits-1:0] s2_plru_next;
   logic      [ WayBits-1:0] s2_touch_way;
@@ -411,8 +441,8 @@ module dz_pipe_l2_main_lookup #(
     for (int unsigned way = 0; way < Ways; way++) begin
       s2_probe_busy[way] = 1'b0;
       for (int unsigned entry = 0; entry < ProbeEntries; entry++) begin
-        s2_probe_busy[way] |= prb_ent_valid_i[entry] &&
-                              (prb_ent_line_i[entry] == {s2_tags[way], s2_set});
+        s2_probe_busy[way] |= prb_ent_valid_i[entry] && s2_prb_in_set_q[entry] &&
+                              (prb_ent_line_i[entry][LineAddr-1:SetBits] == s2_tags[way]);
       end
       // A line under a WriteClean or a CBO's broadcast is no victim, so that its write-back
       // never overlaps another transaction of the line
@@ -426,31 +456,101 @@ module dz_pipe_l2_main_lookup #(
       s2_unheld[way] = s2_avail[way] &&
                        ((s2_states[way] == DZ_STATE_I) || (s2_dirs[way][Ports-1:0] == '0));
     end
-    s2_cand    = (s2_unheld != '0) ? s2_unheld : s2_avail;
-    s2_invalid = s2_cand;
+  end
+
+  // Lowest set bit
+  function automatic logic [Ways-1:0] first_way(logic [Ways-1:0] ways);
+    logic [Ways-1:0] first;
+    logic            below;
+    below = 1'b0;
     for (int unsigned way = 0; way < Ways; way++) begin
-      s2_invalid[way] = s2_cand[way] && (s2_states[way] == DZ_STATE_I);
+      first[way] = ways[way] && !below;
+      below |= ways[way];
+    end
+    return first;
+  endfunction
+
+  // PLRU walk as one-hot: a way is the victim when every node on its path points to it or has
+  // nothing available on the side it points to
+  function automatic logic [Ways-1:0] plru_way(logic [TreeBits-1:0] bits, logic [Ways-1:0] cand);
+    logic [2*TreeBits:0] node_cand;
+    logic [    Ways-1:0] victim;
+    int unsigned         node;
+    node_cand = '0;
+    for (int unsigned way = 0; way < Ways; way++) begin
+      node_cand[TreeBits+way] = cand[way];
+    end
+    for (int node_idx = int'(TreeBits) - 1; node_idx >= 0; node_idx--) begin
+      node_cand[node_idx] = node_cand[2*node_idx+1] | node_cand[2*node_idx+2];
+    end
+    for (int unsigned way = 0; way < Ways; way++) begin
+      victim[way] = cand[way];
+      node = 0;
+      for (int unsigned level = 0; level < WayBits; level++) begin
+        if (way[WayBits-1-level]) begin
+          victim[way] &= bits[node] || !node_cand[2*node+1];
+          node = 2 * node + 2;
+        end else begin
+          victim[way] &= !bits[node] || !node_cand[2*node+2];
+          node = 2 * node + 1;
+        end
+      end
+    end
+    return victim;
+  endfunction
+
+  // The choice is made for both candidate sets in parallel with the probe compare, and the
+  // victim's entry is taken one-hot, to keep the PLRU walk off the way compare.
+  logic [Ways-1:0] s2_victim_unheld;
+  logic [Ways-1:0] s2_victim_avail;
+  logic [Ways-1:0] s2_invalid_unheld;
+  logic [Ways-1:0] s2_invalid_avail;
+  logic [Ways-1:0] s2_state_invalid;
+
+  always_comb begin
+    for (int unsigned way = 0; way < Ways; way++) begin
+      s2_state_invalid[way] = s2_states[way] == DZ_STATE_I;
+    end
+    s2_invalid_unheld = s2_unheld & s2_state_invalid;
+    s2_invalid_avail  = s2_avail & s2_state_invalid;
+    s2_victim_unheld  = (s2_invalid_unheld != '0) ? first_way(s2_invalid_unheld) :
+                        plru_way(s2_plru, s2_unheld);
+    s2_victim_avail   = (s2_invalid_avail != '0) ? first_way(s2_invalid_avail) :
+                        plru_way(s2_plru, s2_avail);
+    s2_victim_oh      = (s2_unheld != '0) ? s2_victim_unheld : s2_victim_avail;
+  end
+
+  always_comb begin
+    s2_victim_way  = '0;
+    s2_victim_tag  = '0;
+    s2_victim_dir  = '0;
+    s2_victim_held = '0;
+    s2_victim_state = DZ_STATE_I;
+    for (int unsigned way = 0; way < Ways; way++) begin
+      if (s2_victim_oh[way]) begin
+        s2_victim_way   |= WayBits'(way);
+        s2_victim_tag   |= s2_tags[way];
+        s2_victim_dir   |= s2_dirs[way];
+        s2_victim_state = dz_state_e'(s2_victim_state | s2_states[way]);
+        if (!s2_state_invalid[way]) begin
+          s2_victim_held |= s2_dirs[way][Ports-1:0];
+        end
+      end
     end
   end
 
-  dz_find_first #(
-      .N(Ways)
-  ) u_invalid_way (
-      .in_i    (s2_invalid),
-      .onehot_o(),
-      .index_o (s2_invalid_way),
-      .valid_o (s2_invalid_any)
-  );
+  assign s2_victim_any = s2_avail != '0;
 
+  // PLRU touch; victims are chosen above
   dz_tag_plru_tree #(
       .Cfg(Cfg)
   ) u_plru_tree (
       .bits_i        (s2_plru),
       .touch_way_i   (s2_touch_way),
       .bits_o        (s2_plru_next),
-      .avail_i       (s2_cand),
-      .victim_way_o  (s2_plru_way),
-      .victim_valid_o(s2_plru_any)
+      .avail_i       (s2_avail),
+      .victim_way_o  (),
+      .victim_valid_o()
   );
 
   logic s2_all_poisoned;
@@ -463,12 +563,7 @@ module dz_pipe_l2_main_lookup #(
     end
   end
 
-  assign s2_victim_way   = s2_invalid_any ? s2_invalid_way : s2_plru_way;
-  assign s2_victim_any   = s2_invalid_any || s2_plru_any;
-  assign s2_victim_state = s2_states[s2_victim_way];
-  assign s2_victim_held  = (s2_victim_state == DZ_STATE_I) ? '0 :
-                           s2_dirs[s2_victim_way][Ports-1:0];
-  assign s2_touch_way    = (s2_op_i.kind == OP_INSTALL) ? s2_op_i.way : s2_hit_way;
+  assign s2_touch_way = (s2_op_i.kind == OP_INSTALL) ? s2_op_i.way : s2_hit_way;
 
   // Resources taken in stage 3 and 4 are not yet in the registered counts
   logic s2_mshr_free;
@@ -513,7 +608,9 @@ module dz_pipe_l2_main_lookup #(
   assign s2_all_poisoned_o = s2_all_poisoned;
   assign s2_victim_way_o = s2_victim_way;
   assign s2_victim_any_o = s2_victim_any;
+  assign s2_victim_tag_o = s2_victim_tag;
   assign s2_victim_state_o = s2_victim_state;
+  assign s2_victim_dir_o = s2_victim_dir;
   assign s2_victim_held_o = s2_victim_held;
   assign s2_plru_next_o = s2_plru_next;
   assign s2_mshr_free_o = s2_mshr_free;
@@ -525,6 +622,13 @@ module dz_pipe_l2_main_lookup #(
       s2_hit_vec
   ))
   else $error("dz_pipe_l2_main_lookup: a line hits in two ways");
+
+  for (genvar entry = 0; entry < ProbeEntries; entry++) begin : gen_prb_in_set
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     s2_valid_i && prb_ent_valid_i[entry] |->
+                     s2_prb_in_set_q[entry] == (prb_ent_line_i[entry][SetBits-1:0] == s2_set))
+    else $error("dz_pipe_l2_main_lookup: set compare of probe entry %0d is stale", entry);
+  end
 `endif
 
 endmodule

@@ -828,6 +828,8 @@ module dz_l2_cache #(
   logic [ProbeBits-1:0] pt_lk_idx;
   logic [ProbeEntries-1:0] pt_ent_valid;
   logic [LineAddr-1:0]  pt_ent_line [ProbeEntries];
+  logic                 pt_early_taken;
+  logic [ProbeBits-1:0] pt_early_idx;
   logic                 pd_valid;
   logic                 pd_ready;
   logic [ProbeBits-1:0] pd_idx;
@@ -935,8 +937,8 @@ module dz_l2_cache #(
       .early_mask_i   ('1),
       .early_owner_i  (OwnerBits'(ac_slot_q)),
       .early_op_i     (early_op),
-      .early_taken_o  (),
-      .early_idx_o    (),
+      .early_taken_o  (pt_early_taken),
+      .early_idx_o    (pt_early_idx),
       .close_valid_i  (pc_valid),
       .close_owner_i  (pc_owner),
       .close_mask_i   (pc_mask),
@@ -1300,6 +1302,9 @@ module dz_l2_cache #(
       .prb_close_poison_i (pc_done_poison),
       .prb_ent_valid_i    (pt_ent_valid),
       .prb_ent_line_i     (pt_ent_line),
+      .prb_early_valid_i  (pt_early_taken),
+      .prb_early_idx_i    (pt_early_idx),
+      .prb_early_set_i    (ace_rsp_i.ac.addr[dz_offset_bits(Cfg)+:SetBits]),
       .tag_rd_en_o        (tag_rd_en),
       .tag_rd_set_o       (tag_rd_set),
       .tag_rd_tag_i       (tag_rd_tag),

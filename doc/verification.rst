@@ -1331,24 +1331,30 @@ Verilator places line points on procedural blocks and their statements, not on c
 Gate-level checks
 =================
 
-``make netlist`` runs two checks on the netlist that ``make synth`` writes for the L1 default build (``build/synth/results/asap7/dz_l1_build_b0/base/1_2_yosys.v``, or ``NETLIST=``). It is not part of CI, because it needs that synthesis run first, and it fails when the netlist, a simulator or the cell models are missing. ``scripts/netlist_check.sh`` runs both checks and prints ``PASS`` or ``FAIL`` for each.
+``make netlist`` runs two checks on each netlist that ``make synth`` writes, the L1 default (``build/synth/results/asap7/dz_l1_build_b0/base/1_2_yosys.v``, or ``NETLIST=``) and the L2 default (``dz_l2_build_b1``, or ``NETLIST_L2=``). ``NETLIST_VARIANTS`` chooses the variants (``l1 l2`` unless given). It is not part of CI, because it needs those synthesis runs first, and it fails when a netlist, a simulator or the cell models are missing, and when a check fails or cannot run. ``scripts/netlist_check.sh VARIANT NETLIST OUT`` runs both checks of one variant, prints ``PASS`` or ``FAIL`` for each and the wall time, CPU time and peak memory of each step.
 
 Both simulators run the PDK's own models of the standard cells (``platforms/asap7/verilog/stdcell`` of the flow). Verilator 5.052 reads their UDPs, and in a short run of ``DFFASRHQNx1`` it gave the reset and clocked behaviour of the cell. The fakeram and fakeregfile models in the flow's platform folder are not used. Their write ORs the new word into the old one, their read returns X while the macro is not enabled, and the fakeregfile models have one port where the Liberty view has a read port and a write port. The macros run on the models of ``rtl/prim/asap7``, which the RTL simulations use as well.
 
 - Reset from X (Icarus Verilog). Every flip-flop and every macro word starts at X (the macro models skip their random fill under ``DZ_MACRO_X_START``). The testbench ``dv/netlist/dz_nl_reset_tb.sv`` holds ``rst_ni`` at X for two cycles, asserts it for 16 and then runs 2,000 cycles after its release. Data inputs stay X for the whole run, and only the valid, ready and select bits of the inputs are driven low. From the third cycle of reset on, every cycle checks that ``tlbm_valid_o``, ``irq_o`` and the 15 handshake bits of the struct ports are 0 or 1. These are ``ld_ready``, ``st_ready``, ``ld_rsp_valid`` and ``st_rsp_valid`` of the core port, the seven ACE valid and ready bits that the cache drives, ``rack``, ``wack`` and ``pready``. Their positions in the flat netlist ports are printed from the RTL's port types by ``dv/netlist/dz_nl_fields.sv``, so the Icarus testbench needs none of the package's syntax.
-- One top-level test (Verilator). The line of ``top_ld_miss_hit`` in ``dv/tests/tests.list`` (build 0, four caches, seed 11) runs with ``DZ_NETLIST`` set, which makes ``dv/tests/run_top.sh`` build the testbench around the netlist (``DZ_TB_NETLIST``) with C++ at ``-O0``. Flip-flops start from random values, as in every RTL run.
+- One top-level test (Verilator). The line of ``top_ld_miss_hit`` in ``dv/tests/tests.list`` (build 0, four caches, seed 11) runs with ``DZ_NETLIST`` set, which makes ``dv/tests/run_top.sh`` build the testbench around the netlist (``DZ_TB_NETLIST``) with C++ at ``-O0``. The L2 check runs ``l2tb_hit_b1`` of ``dv/l2tb/tests.list`` the same way through ``dv/l2tb/run_l2tb.sh``. With ``DZ_TB_NETLIST`` both testbenches leave out their references to internal RTL names. Flip-flops start from random values, as in every RTL run.
 
-Both checks were started on the netlist of 0de5765 (Timing and layout, On the present main line), on the loaded development machine:
+The checks were run on the netlists of 338528b (``make synth``, ``NUM_CORES=2``), with layout runs beside them:
 
 .. list-table::
    :header-rows: 1
 
    * - Check
      - Result
-   * - reset from X (Icarus Verilog 13, PDK cell models with their UDPs)
-     - passed: 34,238 output bits judged over 2,014 cycles in and after reset, none X or Z. 391 s of CPU time and 2.9 GB of memory, and a first attempt with ``-gspecify`` was stopped by the out-of-memory killer at 3.8 GB while compiling
-   * - ``top_ld_miss_hit`` on the netlist (Verilator)
-     - not run, so failed: Verilator was stopped by the out-of-memory killer at 2.7 GB while reading the netlist, with the machine's memory taken by other builds, and an earlier attempt was stopped by hand at 2.6 GB for the same reason. How much memory the build needs is not known
+   * - L1 reset from X (Icarus Verilog 13, PDK cell models with their UDPs)
+     - passed: 34,238 output bits judged over 2,014 cycles in and after reset, none X or Z. 352 s of CPU time for compile and run, 3.1 GB peak while compiling
+   * - L2 reset from X
+     - passed: 42,294 output bits over 2,014 cycles (the handshake bits of both inner ports, the ACE port and APB, ``tlbm_valid_o`` and ``irq_o``), none X or Z. 303 s of CPU time, 4.7 GB peak while compiling. With the cache's reset tied off in a scratch copy of the netlist, 680 of 714 judged bits were X from the first judged cycle, so the check can fail
+   * - ``top_ld_miss_hit`` on the L1 netlist (Verilator)
+     - not run, so failed: the Verilator build does not finish
+   * - ``l2tb_hit_b1`` on the L2 netlist (Verilator)
+     - not run, so failed: the build was stopped after 20 minutes, 10.5 CPU-minutes and 4.6 GB, still in Verilator itself
+
+The time goes into Verilator's inlining of the netlist's hierarchy into one module, which grows much faster than the cell count: one L2 module of 93,646 cells took 314 s of CPU time with simple flip-flop models (190 s of it inlining) and did not finish in 3.5 CPU-minutes with the PDK's. Options of the C++ compile (``-O0``, ``--output-split``, job counts) act after that stage and do not help, and keeping the modules apart made it slower. Icarus Verilog cannot run the testbenches, which need the classes and queues that Verilator supports.
 
 The reset check judges only that the outputs are known. It does not show that the cache leaves reset ready, which the RTL tests cover.
 

@@ -27,6 +27,8 @@ The L2 holds a DVM Complete until the CR handshake of its Sync and keeps at most
      - the 32-cycle busy target is a miss after three attempts at it: the snoop path redesign (37 cycles, the best figure of a main line, on 0de5765) and two changes of the busy arbitration (28 and 33 cycles) whose reviews found lost stores and deadlocks, so they never reached the main line (design review, L2 snoops under load and its second review). The one-probe-job rule, which closes a stale grant and a deadlock, costs more. Under saturating inner-port traffic the worst CR over seeds 13 to 17 now comes 62 cycles after AC (seed 17, not traced). Seeds 13 to 17 give 36, 38, 36, 35 and 62 cycles with snoop turns in the L2 main pipe, so no seed meets the target. The idle phase of the same runs gives 11 cycles at each seed against 8, while ``l2tb_snoop_idle_b1`` and ``l2tb_r10_snoop_probe_b1`` still measure 8. Measured from the ``tests.list`` lines of these seeds in ``make test`` on the RTL of f50027f. Before snoop turns they gave 34, 50, 39, 40 and 40 (busy) and 13, 11, 10, 12 and 10 (idle) on the RTL of fb7b80b, where the eviction buffer offers a write to AW only in its go cycles and after earlier writes have sent their W beats. On the RTL of 1dacb73 the same lines gave 48, 50, 39, 31 and 38 (busy) and 12, 11, 10, 10 and 11 (idle). Before the one-job rule the same seeds gave 33, 33, 37, 29 and 30 (busy) and 11 at seed 13 (idle). The rule costs latency where it refuses an early job: such a snoop probes from its own stage 3, and a snoop behind an open job or an older snoop of its line waits for it and is retried through the snoop queue with its retry delay. The worst snoops of these runs have not been traced. A first build of the rule that also held acquires behind every unanswered snoop of their line gave 33, 38, 96, 34 and 35, and hung ``l2tb_evict_hold_b1``, so acquires now wait only behind a snoop that parked on a job. The L2 keeps one CD line buffer per AC slot, because with three, as in the L1, the figure was 82 cycles. Builds 3 and 5 have no target, and on 1dacb73 seeds 13 to 17 gave 45, 35, 39, 75 and 82 cycles at build 3 and 52, 61, 55, 54 and 58 at build 5 (busy), from the ``tests.list`` lines of these seeds
    * - ``l2tb_stress_ecc_reset_b1_s1204``
      - a seed of the sweep list (1,000 operations per L1 with bus errors, array flips and a reset at cycle 6,058, 226 s of CPU time). At about cycle 148,555 the eviction buffer's assertion that no poisoned line is given to a write fires in L2 0. The CBO read of a dirty line with an uncorrectable word, listed under Not built, would do this, but the run was not traced. Its first failure, at cycle 23,553, was a ReadUnique snoop of line 0x1e0000 answered as not held by L2 1 while the monitor held the line SharedDirty or poisoned. The line was clean there, so that was the monitor's rule for Error answers, and with the rule fixed the run passes that cycle
+   * - ``l2tb_ecc_ways_b1``
+     - single- and double-bit flips in every way of one set, read back by hits, snoops and evictions. Every check passes at every way apart from the eviction of a dirty line with a single flipped word: the WriteBack leaves the latest data in memory, but no CE_DATA is logged (ERR_STATUS reads 0 after it, cycle 3,494 for way 0), where the specification has a victim read that finds an error retried after its repair, which logs it (Errors and ECC). It was not traced whether the victim read itself met the flipped word
    * - ``l2tb_snoop_busy_b1_s14`` to ``_s17``
      - further seeds of the busy snoop measurement at build 1. Each misses 32 cycles (38, 36, 35 and 62) and 8 cycles idle (11 each), as ``l2tb_snoop_busy_b1`` does
    * - ``l2tb_stress_ecc_b3_s7001``, ``l2tb_stress_ecc_b5_s7001``
@@ -96,13 +98,13 @@ Not built or not measured
 - ``st_miss`` expects one line fetched with ReadUnique or MakeUnique per store miss, but the testbench queues each store and the load of its line on separate ports, so the load can be taken first. With seed 201 at build 2 on the RTL of 97c8794 the store port took no store from cycle 174 to 213, and the load of line 0x400880 was taken in cycle 213, four cycles before its store. The load missed and fetched the line with ReadShared, the store merged into the pending ReadShared, and the fill came back UniqueClean, so no Unique request was needed, as the specification gives it (Ordering where requests meet). ``top_b2_st_miss`` failed there (cycle 360) with the cache behaving as specified. It passes on the present RTL, whose timing takes the store first, and its check still depends on that order.
 - ECC at the top level: errors are injected by a testbench backdoor into the behavioral SRAM models (see the verification notes). The random ECC tests cannot tell which injected flips a hit consumed, so they check that no error is returned as good data and count the reports per set, not per flip.
 - Main-pipe data read from claims (design review, Main-pipe data reads review): the main pipe reads data in stage 2 in every way of the banks it claims, with the claim, enable and set taken from registered state, and picks the way in stage 3. A store drain claims every bank only with its victim flag, and a replayed load that waits for a way claims none (A3), tag states that depend on the data check are written in stage 4 (A2), and MakeUnique installs are held by the fill-write hold (A4). At build 0 ``top_ldst_rate`` measures 1.00 loads and 1.00 stores per cycle, ``top_ldst_copy_loop`` and ``top_ldst_copy_stride`` 1.00 and 1.00 each, and ``top_stream`` 90%. Each claimed bank reads every way, up to four times the main-pipe read energy at the L1 default, which is not measured. A CBO_ZERO that retried for a way claimed every bank on each pass. It now has the skip flag of replayed loads, so after a pass that found no way it claims no bank until a pass meets a usable victim.
-- Timing: the whole-L1 ``make synth SYNTH_TOP=dz_l1_build SYNTH_BUILD=0`` run on 28d8e6d, the first with the stage-2 data read from claims, meets 2.5 ns at the slow corner without wires, worst setup slack +256.0 ps as synthesized and after the resizer pass, no failing endpoint, hold +22.7 ps at the fast corner with an ideal clock (Timing and layout, Whole L1 with the data read from claims). The run on 0de5765, before the change, failed by -233.6 ps (-62.3 ps after the resizer) on the path from the main tag RAM to the data macros' address pins, which is gone. The worst path is now the stage-3 data check into the store-merge buffer's free count, 6 ps over the 250 ps we hold back for wires. The same target on 23fbc98 (with the ACE change below, since taken out, nothing on this path) gives +241.2 ps for it, 9 ps under that margin, and +314.9 ps on b572160, so the margin of this path depends on how synthesis maps it. It runs from the stage-3 way select through the main-pipe word select and decode (about 1,050 ps) and the stage-3 cancel (about 440 ps) into the buffer's count of free entries (about 640 ps). Counting a drain's free from the planned command, as the MSHR file does, would take the decode off it, and this has not been done. The whole L1 has not been placed, and the L2 default has not been synthesized on this RTL (Synthesis below).
-- Placement timing (missed after two attempts, listed with its best figure; ``make pnr PNR_STAGE=gp``, estimated wires, before timing repair): the ACE master meets 2.5 ns by +217.2 ps on 0503a70, under the 250 ps we keep at this stage, on a combinational path from the RACK-queue line compare to every channel ready. A change that cut it and one that cut the load pipe's tag-compare path were built and taken out again, the first after its review and the second after a hang (Timing and layout, Port-to-port paths of the load pipe and the ACE master). The load pipe meets the margin on 6590696 (+314.1 ps), but its stage-2 tag compare still reaches the replay-queue update without a register. The replay queue, main pipe and L2 main pipe have not been placed.
+- Timing of the whole L1: ``make synth`` on 338528b meets 2.5 ns at the slow corner without wires by +70.9 ps, no failing endpoint, hold +22.7 ps, on a path from the replay queue's valid bits through the main-pipe arbitration to the scrubber (Timing and layout, Both default builds on 338528b). That is under the 250 ps we hold back for wires, and on the present RTL the same target gives +72.6 ps (Timing and layout, Present RTL), on paths from the data array's load-pipe bank register through the load pipe into the replay queue's entries. The whole L1 has not been placed.
+- Port-to-port paths of units. A unit run gives a path from an input port to an output port 1,000 ps. The ACE master meets it after route by +206.3 ps on its RACK-queue compare into every channel ready, the store-merge buffer by +24.0 ps on its load lookup with the flow's 50 ps repair margin, and the load pipe's stage-2 tag compare still reaches the replay-queue update without a register. In the whole L1 each of these adds to the logic of the units on both sides.
 - Snoop line buffers: each AC slot of the L1 and the L2 has its own CD line buffer, because a parked L1 answer with data keeps its buffer until the B of the write it waits for (design review, L1 snoops at a write in flight, F5). At the L1 default that is eight buffers instead of the three of earlier RTL, about 2,560 more flip-flops. The snoop unit routed with them at 31,148 cells, up from 14,204 with three buffers, and meets timing (Timing and layout, Layout). An SC that succeeded without its reservation was once seen with three buffers in ``top_rand_c2`` (seed 102) and its cause was never found. It was not seen again in that test, 15 more seeds of the two-core random test and 6 of the four-core atomics test.
-- Synthesis (missed after two attempts, listed with its best figure): the L2 default build fails 2.5 ns before placement. On 9a83027 it failed by -2,810.9 ps at WC, mostly on the unbuffered reset-sweep net to the tag macros, which the tag and PLRU arrays now register beside their RAMs. On 28d8e6d (``make synth SYNTH_TOP=dz_l2_build SYNTH_BUILD=1``, Timing and layout, With the reset sweep and the snoop answer registered) it fails by -2,407.5 ps as synthesized and -485.2 ps after the resizer pass, with 2,155 failing endpoints, hold +30.8 ps. The worst path runs from the tag RAM through the tag check, the 8-way compare, the PLRU tree and the stage-2 decision into the stage-3 registers of the L2 main pipe in one cycle. The stage-3 valid bit reaches the write data and address of all 144 tag and PLRU macros unregistered (-391.8 ps), and an MSHR phase bit still reaches the probe table's answer data through the install arbiter and the main-pipe arbitration (-46.6 ps). The fix is the one the L1 main pipe took: take the data and victim decisions that need the compare off the RAM read's cycle, and register the tag write enable per macro. It is not built.
-- Gate-level test: ``make netlist`` runs ``top_ld_miss_hit`` on the synthesized L1 default netlist in Verilator, and on 0de5765 that build was stopped twice by a lack of memory on the shared machine (2.7 GB reached while reading the netlist), so the check has not run and counts as failed. The reset check from X in Icarus Verilog passed on the same netlist (Verification, Gate-level checks).
-- Layout: no block has been laid out whole. The L1 default is about 246,000 cells, past the 40,000 at which units are laid out one by one. With the reset timed as a synchronous input of each unit, the tag array, the MSHR file, the ACE master, the eviction buffer, the snoop unit and the store-merge buffer are routed clean at both corners (Timing and layout, Layout). The store-merge buffer's lookup path from ``lk_line_i`` to ``lk_data_o`` runs combinationally from input to output port and meets timing by +24.0 ps at WC only with the flow's 50 ps repair margin, so in the whole L1 it adds to the load pipe's logic on both sides. The replay queue, main pipe and L2 main pipe were not placed, and the main pipe needed 12% utilization for its 5,484 pins in an earlier attempt. ``dz_ace_bypass``, ``dz_pipe_core_if``, ``dz_amo_unit``, ``dz_maint_engine`` and ``dz_apb_regs`` have no layout wrapper yet, and the data array (about 62,000 cells) must be split first.
-- CI time: the last ``.ci/run`` in a fresh clone with an empty HOME took 33 min 50 s on the 8-core machine with nothing else running (f50027f, 195 CPU-minutes of user time), past the 30 minutes we keep. The run of 9993533 on an earlier machine took 18 min 30 s and 107 CPU-minutes. We have not found how much of the rise is this machine and how much the 20 added tests and the larger interconnect model, because the older tree was not run here. A two-core run was not made, and at this CPU time it would take about 100 minutes. The build budgets count user and system time, so a machine that is short of memory can fail them.
+- Synthesis of the L2 default (missed after two attempts, listed with its best figure): ``make synth`` fails on the L2. On 338528b it fails 2.5 ns at WC by -345.4 ps after the resizer (-2,360.9 ps as synthesized), 1,486 failing endpoints, on the stage-3 valid of the L2 main pipe into the tag macros' write data and address and on the tag RAM read through the 8-way compare, the PLRU tree and the decision into stage 3 (Timing and layout, Both default builds on 338528b). The main pipe now writes the tag without the stage-3 valid, chooses victims one-hot without the tree walk and compares the probe entries' sets a stage early, and alone it meets 2.5 ns by +2.1 ps without wires (-213.5 ps before). The whole L2 has not been synthesized on the present RTL. The remaining fixes in the main pipe, within its present rules, are to compare the bypass and restore tags in stage 1 and the raw RAM tags in stage 2, and to work out the directory and snoop outcome of every way in parallel and pick one by hit way. The tag array's write data fans out to 128 macro pins from one net, which placement buffering is expected to repair and which is not measured.
+- Gate-level test: ``make netlist`` runs ``top_ld_miss_hit`` on the L1 default netlist and ``l2tb_hit_b1`` on the L2 default netlist in Verilator, and neither has run: on the netlists of 338528b the Verilator build did not finish, its time spent inlining the netlist's hierarchy into one module (the L2 build stopped after 20 minutes at 4.6 GB), so both count as failed. The reset checks from X in Icarus Verilog passed on both netlists (Verification, Gate-level checks). A way that is not weaker (keeping the netlist's modules apart with two-state flip-flop models shown equal to the PDK's) is not built.
+- Layout: ``make pnr`` fails. No block is laid out whole, because both default builds are past 40,000 cells, and they are laid out unit by unit (Timing and layout, Layout). Of the 38 unit runs (18 L1, 20 L2), 25 are routed with every check met at both corners, six of them (the MSHR file, eviction buffer, main pipe, load pipe, tag array and store-merge buffer) on 338528b and the rest here (Timing and layout, Routed units). The replay queue failed by -275.7 ps at WC after route on 338528b. Its paths from the clear-slot mark to the load-pipe issue outputs are cut and the unit alone now synthesizes with +468.7 ps, and its layout on the present RTL had not finished when these notes were written. The L1 data array still fails global placement by -81.7 ps on the bank queues' bypass read, after its decode was moved ahead of the way select, the L2 main pipe meets its own synthesis by +2.1 ps only, and the L2 tag array, inner ports, bypass, MSHR file, snoop unit and replay queue and the four L2 units past 40,000 cells (data array, eviction buffer, probe table, main pipe) have not been laid out on the present RTL. The store-merge buffer meets its port-to-port lookup path by +24.0 ps only with the flow's 50 ps repair margin. The gate-level tests have not run (above).
+- CI time: the last ``.ci/run`` in a fresh clone with an empty HOME took 39 min 32 s on the 8-core machine (053f099, 197 CPU-minutes of user time) with layout and synthesis runs beside it, and 33 min 50 s on f50027f with nothing else running (195 CPU-minutes), past the 30 minutes we keep. The run of 9993533 on an earlier machine took 18 min 30 s and 107 CPU-minutes. We have not found how much of the rise is this machine and how much the 20 added tests and the larger interconnect model, because the older tree was not run here. A two-core run was not made, and at this CPU time it would take about 100 minutes. The build budgets count user and system time, so a machine that is short of memory can fail them.
 - Line and branch coverage is read by ``make ci`` from the builds of ``make test`` for both variants and fails the run below 90% of lines or branches (``COVERAGE_KNOWN`` in the Makefile is empty). Verilator counts no points on continuous assignments, so the figures cover procedural code only, and toggle coverage was not measured.
 - The RACK bound of the specification (RACK and WACK) is asserted in the ACE master of every L1 simulation, from the ports' handshakes, and the testbench's ACE checker holds every read of an L1 to it in every top-level test. It stands in at the ports for the MSHR retirement bound of the pipeline model (4 cycles), which is far tighter and is asserted only in the MSHR file, so a retirement a few cycles late is not caught at the ports. Fill writes and MakeUnique installs now wait at most 18 and 28 cycles for room in the bank write queues, and a posted repair that has waited 8 cycles goes ahead of one install. The bound of 6 *D* + 13 cycles was worked out before these waits existed and has not been worked out again with them, so it is checked by the assertion and the checker in every run but not shown by argument.
 - The snoop-unit proofs run with fewer CD line buffers than AC slots (``MaxLines`` below the slot count), a case no shipped build has since every slot got its own buffer. ``make formal`` checks it only to a depth of 13 cycles, at three slots with two buffers, and the proofs tie the parked-answer, lock and window inputs of the L1 off, so the parked answers are checked by the top-level tests alone (formal proofs, Snoop unit).

@@ -78,17 +78,18 @@ Every figure below was printed by the make target in its row, at the default bui
 | strided acquire stream at the L2, 48 dependent GetShared 128 bytes apart, 60-cycle reads | no target | 3,841 cycles with prefetching off, 2,685 on (17 lines read before their Get) | `make test` (`l2tb_pf_stream_b1`) |
 | injected single-bit errors corrected with no data difference (L2) | every one | met: 172 injected (134 data, 38 tag), 96 read while in error, no data difference | `make test` (`l2tb_ecc_single_b1`) |
 | injected double-bit errors reported (L2, directed) | every one | met: 8 injected, 8 reported | `make test` (`l2tb_ecc_double_b1`) |
-| worst setup slack at 2.5 ns, L1 default, slow corner, after synthesis (no wires) | 0 ps or better | +256.0 ps as synthesized and after the resizer pass (236,775 cells) on RTL of commit 28d8e6d, no failing endpoint. The worst path runs from the stage-3 way select through the data check into the store-merge buffer's free count, 6 ps over the 250 ps kept for wires (+241.2 ps on 23fbc98, whose ACE change was taken out). The run on 0de5765, before the stage-2 data read from claims, failed by -233.6 ps | `make synth` |
+| worst setup slack at 2.5 ns, L1 default, slow corner, after synthesis (no wires) | 0 ps or better | +72.6 ps as synthesized and after the resizer pass (263,782 cells) on the present RTL, no failing endpoint, on paths from the data array's load-pipe bank register into the replay queue, under the 250 ps kept for wires (+70.9 ps on 338528b) | `make synth` |
 | worst hold slack, L1 default, fast corner, ideal clock | 0 ps or better | +22.7 ps on the same run | `make synth` |
-| L1 default netlist started from X in Icarus Verilog, handshake outputs known in and after reset | every one | met: 34,238 output bits over 2,014 cycles, none X or Z (netlist of 0de5765) | `make netlist` |
-| L1 default netlist passes one top-level test (`top_ld_miss_hit`) in Verilator | passes | not run, so failed: the build ran out of memory on the shared machine | `make netlist` |
-| worst setup slack at 2.5 ns, L2 default, slow corner, after synthesis (no wires) | 0 ps or better | -2,407.5 ps as synthesized and -485.2 ps after the resizer pass (438,866 cells) on RTL of commit 28d8e6d, from the tag RAM through the 8-way compare and PLRU tree of the main pipe's stage 2 (missed after two attempts; -2,810.9 ps on 9a83027) | `make synth` |
-| `.ci/run` wall clock on 8 cores / on 2 cores | about 30 min / within 100 min | 33 min 50 s on 8 cores (missed; tree f50027f, 195 CPU-minutes of user time, 446 passed, 0 failed, 8 listed known failures, 29 of 29 CI mutants killed, formal passed), in a fresh clone with an empty HOME with nothing else running; not run on 2 cores, where 195 CPU-minutes suggest about 100 minutes | `.ci/run` |
-| line / branch coverage of each variant's file list, every shipped build, all tests of `make test` | 90% / 90% | L1 93.2% / 97.9%, L2 92.5% / 98.1% on RTL of commit f50027f (procedural code only, Verilator puts no points on continuous assignments) | `make ci`, `make coverage` |
-| mutant rows killed, or proved equivalent with at most two waived | all 30 | 29 killed by their tests, row 11 proved equivalent and waived, on commit f50027f | `make mutants`, `make formal` (`equiv.row11`) |
-| SymbiYosys tasks decided | every task | 22 of 22 passed on commit f50027f, one of them bounded (`snoop.bmc_s3l2`, depth 13 cycles) | `make formal` |
+| L1 and L2 default netlists started from X in Icarus Verilog, handshake outputs known in and after reset | every one | met on the netlists of 338528b: L1 34,238 output bits and L2 42,294 over 2,014 cycles, none X or Z | `make netlist` |
+| L1 and L2 default netlists pass one top-level test each (`top_ld_miss_hit`, `l2tb_hit_b1`) in Verilator | passes | not run, so failed: the Verilator build of either netlist does not finish (inlining the whole netlist into one module) | `make netlist` |
+| worst setup slack at 2.5 ns, L2 default, slow corner, after synthesis (no wires) | 0 ps or better | -2,360.9 ps as synthesized and -345.4 ps after the resizer pass (449,554 cells) on 338528b, on the stage-3 valid of the main pipe into the tag macros' write pins and the tag read through the 8-way compare and PLRU tree of stage 2 (missed after two attempts). The present RTL, whose main pipe meets 2.5 ns alone by +2.1 ps, is not measured whole | `make synth` |
+| `.ci/run` wall clock on 8 cores / on 2 cores | about 30 min / within 100 min | 39 min 32 s on 8 cores (missed; tree 053f099, 197 CPU-minutes of user time, 447 passed, 0 failed, 9 listed known failures, 29 of 29 CI mutants killed, formal passed), in a fresh clone with an empty HOME, with layout and synthesis runs beside it (33 min 50 s on f50027f with nothing else running); not run on 2 cores, where about 197 CPU-minutes suggest about 100 minutes | `.ci/run` |
+| line / branch coverage of each variant's file list, every shipped build, all tests of `make test` | 90% / 90% | L1 93.3% / 97.9%, L2 92.8% / 98.1% on RTL of commit 053f099 (procedural code only, Verilator puts no points on continuous assignments) | `make ci`, `make coverage` |
+| mutant rows killed, or proved equivalent with at most two waived | all 30 | 29 killed by their tests, row 11 proved equivalent and waived, on commit 053f099 | `make mutants`, `make formal` (`equiv.row11`) |
+| SymbiYosys tasks decided | every task | 22 of 22 passed on commit 053f099, one of them bounded (`snoop.bmc_s3l2`, depth 13 cycles) | `make formal` |
+| units of both default builds laid out to detailed route with no negative setup, hold, recovery or removal slack at WC and BC, no router DRC violation and no unrouted net | all 38 runs | missed: 25 of the 38 runs met every check (6 of them on 338528b); the L1 data array fails global placement by -81.7 ps, the replay queue failed on 338528b by -275.7 ps (not finished on the present RTL), and 11 L2 runs were not made on the present RTL (doc/timing.rst, Layout) | `make pnr` |
 
-The missed figures are in `doc/known_issues.rst`. With `rst_ni` of each unit timed as a synchronous input and recovery and removal checked after route, six units meet 2.5 ns at both corners after detailed route, with no router DRC violation and no unrouted net (`make pnr`, `doc/timing.rst`): the L1 tag array (setup +414.8 ps at WC, hold +30.6 ps, recovery +1,808.8 ps, removal +67.3 ps, flow of 44a2a71), the MSHR file (+187.6 / +22.6 / +1,609.1 / +63.8 ps, flow of a0fe45a), the ACE master at the L1 default (+206.3 / +21.5 / +1,642.8 / +62.3 ps, flow of a0fe45a), the eviction buffer (+343.6 / +33.7 / +1,617.7 / +72.6 ps, flow of 4d14a9a), the snoop unit (+690.0 / +32.9 / +1,540.4 / +69.5 ps, flow of 4d14a9a) and the store-merge buffer (+24.0 / +29.3 / +1,047.7 / +70.6 ps, flow of a20feb9, with the flow's 50 ps repair margin). Global placement (`make pnr PNR_STAGE=gp`, wires estimated from the placement, before timing repair) has been run unit by unit at the L1 default for the snoop unit (+797.2 ps), tag array (+503.2 ps), eviction buffer (+374.8 ps), bank write queue (+367.1 ps), MSHR file (+314.2 ps), load pipe (+314.1 ps) and ACE master (+217.2 ps), the last under the 250 ps margin we keep at that stage. The bank write queue and the load pipe were placed on 6590696, the present RTL of both, and the others on older RTL (`doc/timing.rst`). The main pipe, replay queue and L2 main pipe have not been placed (`doc/timing.rst`).
+The missed figures are in `doc/known_issues.rst`. Both default builds are past 40,000 cells, so `make pnr` lays them out unit by unit at the default builds, every unit instance as the top of its own run with its instance's parameters, from one configuration and constraint file (`doc/timing.rst`, Layout, which has the figures of each unit).
 
 ## Build and test
 
@@ -103,7 +104,7 @@ make ci
 - `make test` runs every test in `dv/**/tests.list` and prints `N passed, N failed`. Tests marked `known` are listed in `doc/known_issues.rst` and don't fail the run.
 - `make sweep` (or `make sweep-l1`, `make sweep-l2`) runs the longer seeds kept outside CI, listed in `dv/tests/sweep.list` and `dv/l2tb/sweep.list`. `SEEDS=FIRST:LAST` reruns each selected test over a seed range and `TESTS=REGEX` selects tests by name.
 - `make elab` reads each build with Yosys and fails on an unintended latch, a combinational loop, or an undriven or multiply driven net.
-- `make formal` runs the SymbiYosys proofs (`doc/formal.rst`) and `make mutants` the planted-fault runs (`doc/mutants.rst`). `make coverage` runs `make test` with coverage builds and prints the coverage of each variant, `make model` runs the rumur protocol models, and `make synth` and `make pnr` the OpenROAD flow on ASAP7. The L1 default build is about 237,000 cells, past 40,000, so `make pnr` lays the L1 out unit by unit at the default build from one configuration and constraint file (see `doc/timing.rst`). `doc/timing.rst` lists the units taken through the whole layout flow.
-- `make netlist` runs the gate-level checks on the L1 default netlist that `make synth` leaves: reset from X in Icarus Verilog, with every handshake output required to be known, and `top_ld_miss_hit` in Verilator (Verification, Gate-level checks).
+- `make formal` runs the SymbiYosys proofs (`doc/formal.rst`) and `make mutants` the planted-fault runs (`doc/mutants.rst`). `make coverage` runs `make test` with coverage builds and prints the coverage of each variant, `make model` runs the rumur protocol models, and `make synth` and `make pnr` the OpenROAD flow on ASAP7. `make synth` synthesizes and times both default builds and fails on negative slack. Both are past 40,000 cells, so `make pnr` lays them out unit by unit, 18 runs for the L1 and 20 for the L2 (`UNITS_L1`, `UNITS_L2` in `syn/Makefile`), in parallel jobs sized from the cores and memory of the machine, and fails when any unit misses (see `doc/timing.rst`). A whole `make pnr` takes many hours.
+- `make netlist` runs the gate-level checks on the L1 and L2 default netlists that `make synth` leaves: reset from X in Icarus Verilog, with every handshake output required to be known, and one top-level test of each variant in Verilator (Verification, Gate-level checks).
 
 The specification is `doc/interface.rst`. The design notes are in `doc/architecture.rst`, the review findings in `doc/design_review.rst`, and the verification plan in `doc/verification.rst`.

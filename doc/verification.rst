@@ -119,6 +119,10 @@ Each of these directed tests sets up one rule of the specification at the L2 por
      - L2 0 holds a line dirty while one to three ReadOnce snoops of it are kept queued there without a break, and L1 0 flushes the line. The WriteBack must reach AW within 128 cycles of the Flush request, and every snoop must be answered
    * - ``l2tb_stale_order_b1``
      - L1 1 asks for a line that L1 0 holds dirty, and a CleanShared or ReadOnce snoop of the line follows 0 to 15 cycles after the request. L1 0 stores again whenever it has answered a probe and still holds the line Unique. The grant and a later Get through the other L2 must carry the newest store, and at least one round must have the snoop's probe answered first
+   * - ``l2tb_line_race_b1``
+     - 96 rounds in which L1 1 asks for a line that L1 0 holds (GetUnique of a dirty or clean line, Upgrade, GetShared of a dirty line), which opens a probe job at L1 0. L1 0 asks for the same line again 0 to 11 cycles after it takes the probe, both L1s load other lines of the set, and on odd rounds an ACE snoop of the line, of each of the 8 kinds in turn, arrives in that cycle. Every grant must carry the newest data, inclusion and the single-writer rule must hold, every request and snoop must be answered, the CR within 32 cycles of AC, and a hit after each round within 9 cycles. The run must also land an acquire within 2 cycles of a probe answer. With an L1 agent that answers probes of dirty lines without data it fails at cycle 2,189
+   * - ``l2tb_ecc_ways_b1``
+     - for every way of one set, single flips read by a hit (corrected data, CE_DATA logged with the word's address, the word written back), a double flip in the next way (no effect on this way, then ``DZ_ERR_ECC``, UE_DATA and the line fetched again), a single flip read by a ReadShared snoop, and a single flip in a dirty victim (the WriteBack carries the corrected data and CE_DATA is logged). It fails on the last check and is listed in the known issues
    * - ``l2tb_snoop_ue_dirty_b1``, ``_b3``, ``_b5``
      - a line dirty in L2 0 alone gets a double-bit error, and a CleanShared snoop reads it. The CR must carry Error and DataTransfer without PassDirty, memory must keep its earlier contents, and a later CleanInvalid must take the line with PassDirty and Error, so the line stayed dirty and was poisoned by its repair. On the RTL before the change all three rounds failed (CR ``11111``, and the CleanInvalid found the line gone)
    * - ``l2tb_dvm_sync_b1``, ``_b3``, ``_b5``

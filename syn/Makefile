@@ -52,7 +52,9 @@ PNR_UNITS ?= $(UNITS_L1) $(UNITS_L2)
 PNR_LARGE ?= dz_data_array dz_data_array_l2_build dz_inner_probe_l2_build \
              dz_pipe_l2_main_build dz_evict_buffer_l2_build
 
-FLOW = $(MAKE) --no-print-directory -C $(FLOW_HOME) \
+# The flow's own make runs serially and stops at its first error, whatever jobs and -k the
+# layout jobs run with, because its steps are not safe to run in parallel
+FLOW = $(MAKE) --no-print-directory -j 1 -S -C $(FLOW_HOME) \
   DESIGN_CONFIG=$(ROOT)/syn/config.mk WORK_HOME=$(OUT) DZ_ROOT=$(ROOT) \
   DZ_TOP=$(1) DZ_BUILD=$(2)
 

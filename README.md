@@ -82,12 +82,12 @@ Every figure below was printed by the make target in its row, at the default bui
 | worst hold slack, L1 default, fast corner, ideal clock | 0 ps or better | +22.7 ps on the same run | `make synth` |
 | L1 and L2 default netlists started from X in Icarus Verilog, handshake outputs known in and after reset | every one | met on the netlists of 338528b: L1 34,238 output bits and L2 42,294 over 2,014 cycles, none X or Z | `make netlist` |
 | L1 and L2 default netlists pass one top-level test each (`top_ld_miss_hit`, `l2tb_hit_b1`) in Verilator | passes | not run, so failed: the Verilator build of either netlist does not finish (inlining the whole netlist into one module) | `make netlist` |
-| worst setup slack at 2.5 ns, L2 default, slow corner, after synthesis (no wires) | 0 ps or better | -2,360.9 ps as synthesized and -345.4 ps after the resizer pass (449,554 cells) on 338528b, on the stage-3 valid of the main pipe into the tag macros' write pins and the tag read through the 8-way compare and PLRU tree of stage 2 (missed after two attempts). The present RTL, whose main pipe meets 2.5 ns alone by +2.1 ps, is not measured whole | `make synth` |
+| worst setup slack at 2.5 ns, L2 default, slow corner, after synthesis (no wires) | 0 ps or better | -163.2 ps after the resizer pass (471,929 cells, -2,159.4 ps as synthesized) on the present RTL, from an MSHR valid bit through the install and main-pipe arbitration into the probe table, and -345.4 ps on 338528b (missed after two attempts) | `make synth` |
 | `.ci/run` wall clock on 8 cores / on 2 cores | about 30 min / within 100 min | 39 min 32 s on 8 cores (missed; tree 053f099, 197 CPU-minutes of user time, 447 passed, 0 failed, 9 listed known failures, 29 of 29 CI mutants killed, formal passed), in a fresh clone with an empty HOME, with layout and synthesis runs beside it (33 min 50 s on f50027f with nothing else running); not run on 2 cores, where about 197 CPU-minutes suggest about 100 minutes | `.ci/run` |
 | line / branch coverage of each variant's file list, every shipped build, all tests of `make test` | 90% / 90% | L1 93.3% / 97.9%, L2 92.8% / 98.1% on RTL of commit 053f099 (procedural code only, Verilator puts no points on continuous assignments) | `make ci`, `make coverage` |
 | mutant rows killed, or proved equivalent with at most two waived | all 30 | 29 killed by their tests, row 11 proved equivalent and waived, on commit 053f099 | `make mutants`, `make formal` (`equiv.row11`) |
 | SymbiYosys tasks decided | every task | 22 of 22 passed on commit 053f099, one of them bounded (`snoop.bmc_s3l2`, depth 13 cycles) | `make formal` |
-| units of both default builds laid out to detailed route with no negative setup, hold, recovery or removal slack at WC and BC, no router DRC violation and no unrouted net | all 38 runs | missed: 25 of the 38 runs met every check (6 of them on 338528b); the L1 data array fails global placement by -81.7 ps, the replay queue failed on 338528b by -275.7 ps (not finished on the present RTL), and 11 L2 runs were not made on the present RTL (doc/timing.rst, Layout) | `make pnr` |
+| units of both default builds laid out to detailed route with no negative setup, hold, recovery or removal slack at WC and BC, no router DRC violation and no unrouted net | all 38 runs | missed: 26 of the 38 runs met every check (6 of them on 338528b); the L1 data array fails global placement by -81.7 ps, the replay queue failed on 338528b by -275.7 ps (not finished on the present RTL), and 11 L2 runs were not made on the present RTL (doc/timing.rst, Layout) | `make pnr` |
 
 The missed figures are in `doc/known_issues.rst`. Both default builds are past 40,000 cells, so `make pnr` lays them out unit by unit at the default builds, every unit instance as the top of its own run with its instance's parameters, from one configuration and constraint file (`doc/timing.rst`, Layout, which has the figures of each unit).
 

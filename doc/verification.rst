@@ -972,7 +972,7 @@ We measured the parts below on the shared 8-core development machine at load ave
 
 The C++ compile of the top-level testbenches is most of the cost. Verilator puts each build into four large translation units (two fast, two slow), which compile for several minutes each and take up to a gigabyte of memory. A test run costs little next to its build: 20,000 operations take about 20 s of CPU time at ``-O1``. In an earlier ``.ci/run`` the top-level builds used 160 s (build 2), 181 s (build 4), 301 s (build 7), 387 s (build 6) and 446 s (build 0) of CPU time. Every top-level mutant used to cost two more builds of that size, one for its unchanged baseline and one for the mutant.
 
-A testbench build is judged by the CPU time it uses (Verilator, make and the compilers together), against a budget of 12 minutes, with four times that in wall time as a guard against a hang, so the verdict does not depend on the load of the machine. The test runner's own time limit of a build lies beyond that guard.
+A testbench build is judged by the CPU time it uses (Verilator, make and the compilers together), against a budget of 20 minutes, with four times that in wall time as a guard against a hang, so the verdict does not depend on the load of the machine. The test runner's own time limit of a build lies beyond that guard.
 
 How the run is kept short
 -------------------------

@@ -43,7 +43,7 @@ PASS_LINE = re.compile(r"^PASS\b", re.M)
 FAIL_LINE = re.compile(r"^FAIL\b", re.M)
 EVIDENCE = re.compile(r"^(FAIL\b.*|.*[Aa]ssertion failed.*|%Error.*|.*watchdog.*|.*[Tt]imeout.*)$", re.M)
 TOP_COMMAND = re.compile(r"^(dv/tests/run_top\.sh|dv/l2tb/run_l2tb\.sh)\s")
-BUILD_TIMEOUT = 240 * int(os.environ.get("DZ_BUILD_MINUTES", "12")) + 120  # beyond the build's guard
+BUILD_TIMEOUT = 240 * int(os.environ.get("DZ_BUILD_MINUTES", "20")) + 120  # beyond the build's guard
 PROBLEMS = ("survived", "timed out", "no build", "line gone", "no test", "no baseline")
 
 

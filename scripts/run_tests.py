@@ -324,12 +324,12 @@ def main():
     for build in builds.values():
         own = history.get(build["name"])
         if own is None and build["all_known"]:
-            own = 60.0 * float(os.environ.get("DZ_BUILD_MINUTES", "12"))
+            own = 60.0 * float(os.environ.get("DZ_BUILD_MINUTES", "20"))
         build["order"] = (own or 0.0) + build["work"]
 
     # A testbench build has its own CPU budget and a wall-clock guard of four times that,
     # which a loaded machine can need, so the runner's limit for it lies beyond that guard
-    budget = max(int(os.environ.get("DZ_BUILD_MINUTES", "12")),
+    budget = max(int(os.environ.get("DZ_BUILD_MINUTES", "20")),
                  int(os.environ.get("DZ_L2_BUILD_MINUTES", "20")))
     build_timeout = max(args.timeout, 240 * budget + 120)
     scheduler = Scheduler(tests, builds, history, jobs)

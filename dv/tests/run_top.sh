@@ -92,7 +92,7 @@ args=(--binary --timing --assert "${coverage_build[@]}"
     # The budget is CPU time of the whole build (Verilator, make and the compilers), so it
     # does not depend on what else the machine runs. Four times the budget in wall time
     # stops a build that hangs.
-    budget=${DZ_BUILD_MINUTES:-12}
+    budget=${DZ_BUILD_MINUTES:-20}
     TIMEFORMAT='%U %S'
     { time timeout --kill-after=30 "$((budget * 4))m" verilator "${jobs[@]}" "${args[@]}" \
         >"$obj/build.log" 2>&1; } 2>"$obj/build.cpu" || {

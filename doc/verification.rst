@@ -167,7 +167,7 @@ Stress runs
 
 The ``stress`` test runs the L1 agents with every kind of request: loads that take GetShared or GetUnique, stores that take GetUnique or GetShared and then Upgrade, Puts, Clean, Flush, Inval and Zero, NC and device loads and stores of 1 byte up to the width of the inner port (wider than the ACE bus at build 5), and NC LR and SC pairs with ARLOCK and AWLOCK. Beside them it sends snoops of every type from a master that is not modelled, DVM messages and Syncs to one or every L2, and whole-cache flushes of either mode from APB. The interconnect adds random latencies and backpressure. Plusargs add R and B errors at 4 per thousand (``+errors``), single-bit flips in data and tag RAMs and double-bit flips in data RAMs every 20 to 80 cycles (``+ecc``), and a reset in mid-traffic followed by a request waiting at every inner port for the first ready cycle and an APB read of STATUS in the first cycle after release (``+reset_at``). ``+busy`` keeps up to eight acquires open per L1 with no pause between jobs, and ``+pf`` sets ``CTRL.PF_EN`` in every L2. The L1 agents take every probe at once and end each answer 0 to 3 cycles after the handshake where its length and the release channel allow, as described above (``+prb_due`` restores the older timing, a delay to the first transfer and probes taken 80% of the cycles, for comparison). Every load goes through the scoreboard, every grant and snoop is checked against the line versions, the inclusion checks run every cycle, and the final memory image is compared.
 
-The flavors are ``stress_mix`` (errors), ``stress_ecc`` (errors and flips), ``stress_reset`` (errors and a reset), ``stress_all`` (errors, flips, ``+busy`` and a reset in one run) and ``stress_pf`` (errors with prefetching on). CI runs short seeds of ``stress_all`` at builds 3 and 5 (``l2tb_stress_all_b3_s3205`` and ``_b5_s5205``, 100 operations per L1 with the reset 1,500 cycles after the sweep, 37 s of CPU time at build 5), and sweep seeds of 10,000 operations per L1 at builds 3 and 5 (``l2tb_stress_reset_b3_s32100`` and ``l2tb_stress_mix_b5_s50100``, see CPU time of the stress runs), and one at build 1 (``l2tb_stress_mix_b1_s10100``). ``l2tb_stress_reset_b1_s1203`` keeps the earlier probe timing (``+prb_due``), with which it passed, and ``l2tb_stress_reset_limit_b1_s1203`` runs the same seed with the stress timing and is a listed known issue. The build-1 seed ``l2tb_stress_all_b1_s1205`` (150 operations per L1) passed with 110 s of CPU time for 73,509 cycles, most of them in one whole-cache flush that the run waits for, so it is in the sweep list. While a flush started by a stress run is busy the watchdog does not count, because the walk of every set and way takes longer than its 20,000 cycles at build 1 and CBOs wait for the walk. The flush's own bound on ``FLUSH_BUSY`` judges that time instead. Double-bit flips are not put into tag RAMs, because a tag lost in a dirty way loses the line's data, as the specification allows, and the scoreboard has no rule yet for the loads of that set.
+The flavors are ``stress_mix`` (errors), ``stress_ecc`` (errors and flips), ``stress_reset`` (errors and a reset), ``stress_all`` (errors, flips, ``+busy`` and a reset in one run) and ``stress_pf`` (errors with prefetching on). CI runs short seeds of ``stress_all`` at builds 3 and 5 (``l2tb_stress_all_b3_s3205`` and ``_b5_s5205``, 100 operations per L1 with the reset 1,500 cycles after the sweep, 37 s of CPU time at build 5), and the seeds of 10,000 operations per L1 (``l2tb_stress_mix_b1_s10100``, ``l2tb_stress_reset_b3_s32100``, ``l2tb_stress_mix_b5_s50100`` and the sweep lines) run from the sweep list. Together the three took 30 CPU-minutes of the last CI run that held them, more than a two-core run can spare. The B errors of build 3 that only ``l2tb_stress_reset_b3_s32100`` gave in CI now come from ``l2tb_cbo_errors_b3`` and ``l2tb_uc_errors_b3``. ``l2tb_stress_reset_b1_s1203`` keeps the earlier probe timing (``+prb_due``), with which it passed, and ``l2tb_stress_reset_limit_b1_s1203`` runs the same seed with the stress timing and is a listed known issue. The build-1 seed ``l2tb_stress_all_b1_s1205`` (150 operations per L1) passed with 110 s of CPU time for 73,509 cycles, most of them in one whole-cache flush that the run waits for, so it is in the sweep list. While a flush started by a stress run is busy the watchdog does not count, because the walk of every set and way takes longer than its 20,000 cycles at build 1 and CBOs wait for the walk. The flush's own bound on ``FLUSH_BUSY`` judges that time instead. Double-bit flips are not put into tag RAMs, because a tag lost in a dirty way loses the line's data, as the specification allows, and the scoreboard has no rule yet for the loads of that set.
 
 A double-bit flip in a dirty line makes it poisoned, and a ReadShared, ReadUnique or CleanInvalid snoop can take it away with Error, which leaves memory with its older contents. When no cache holds the line after such a round, the testbench makes those contents the line's next version.
 
@@ -394,7 +394,7 @@ CPU time of the stress runs
      - 13 s
      - 13 s
 
-A 10,000-operation run therefore costs about 260 s of CPU time at build 1, 240 to 330 s at build 3 and about 220 s at build 5. The shorter CI seeds cost less per operation (10 to 13 s at build 5), so scaling from them underestimates. Why was not measured. At build 1 ``l2tb_stress_mix_b1_s10100`` used 263 s (831,589 cycles, 26 s per 1,000 operations per L1 of four), against 17 s per 1,000 operations in the 2,000-operation CI seed. One seed per build therefore costs about 13 CPU-minutes. The 2-core CI run of 489f160 used 140 CPU-minutes in 90 minutes of wall clock, so 13 CPU-minutes add about 8 minutes and bring the run to about 98 minutes. We therefore propose one 10,000-operation seed per build in ``make test``. Two per build would bring it to about 106 minutes, which fits only if the short stress seeds that the long ones supersede leave CI for the sweep list (``l2tb_stress_mix_b3_s3201`` alone used 94 s, most of it in one flush walk). The build-3 seed also lengthens the longest chain of the run, the build-3 testbench build (702 s of CPU time here) followed by its longest test. ``tests.list`` holds ``l2tb_stress_mix_b1_s10100`` (263 s), ``l2tb_stress_reset_b3_s32100`` (277 s) and ``l2tb_stress_mix_b5_s50100`` (222 s), 762 s of CPU time together. The build-1 and build-3 seeds ran on the testbench before the last change to ``l2tb_evict_full``, whose stress code is the same, and the build-5 seed on the committed one.
+A 10,000-operation run therefore costs about 260 s of CPU time at build 1, 240 to 330 s at build 3 and about 220 s at build 5. The shorter CI seeds cost less per operation (10 to 13 s at build 5), so scaling from them underestimates. Why was not measured. At build 1 ``l2tb_stress_mix_b1_s10100`` used 263 s (831,589 cycles, 26 s per 1,000 operations per L1 of four), against 17 s per 1,000 operations in the 2,000-operation CI seed. One seed per build therefore costs about 13 CPU-minutes. The 2-core CI run of 489f160 used 140 CPU-minutes in 90 minutes of wall clock, so 13 CPU-minutes add about 8 minutes and bring the run to about 98 minutes. In the CI runs on this machine the three took 560 s (build 1), 825 s (build 3) and 394 s (build 5) with coverage on, so they moved to the sweep list.
 
 Feature tests
 =============
